@@ -1,0 +1,63 @@
+# Commands and options of the simulator, synthesis, router and equivalence checker.
+# Canned recipes take their arguments through $(call ...), with file lists given as
+# paths relative to the repository root, because every tool is started from there.
+
+POPPY   ?= poppy
+GATESYN ?= gatesyn
+LAYPNR  ?= laypnr
+EQCHECK ?= eqcheck
+
+TOOL_THREADS ?= 2
+
+# event simulation
+# $(call SIM_RUN,<file lists>,<top>,<seed>,<extra options>)
+SIM_SEED  ?= 1
+SIM_FLAGS ?= --build-threads $(TOOL_THREADS)
+SIM_RUN    = $(POPPY) sim $(SIM_FLAGS) $(addprefix -f ,$(1)) --top $(2) --seed $(3) $(4)
+
+# random power-up state of one module
+# $(call SIM_RANDOM_STATE,<seed>,<module>)
+SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+
+# compiled simulation, Verilator options
+# Warnings in testbench code do not stop the build, because the lint target holds the
+# RTL to -Wall on its own.
+# $(call SIM_VERILATE,<file lists>,<top>,<build folder>,<extra options>)
+# $(call SIM_VERILATE_BIN,<top>,<build folder>) names the executable it builds.
+SIM_VERILATE_FLAGS ?= --binary --timing --assert -Wno-fatal -j $(TOOL_THREADS)
+SIM_VERILATE        = $(POPPY) verilate $(SIM_VERILATE_FLAGS) --Mdir $(3) \
+                      $(addprefix -f ,$(1)) --top-module $(2) $(4)
+SIM_VERILATE_BIN    = $(2)/V$(1)
+
+# synthesis lint
+# $(call SYN_LINT,<file lists>,<top>,<extra options>)
+SYN_LINT_FLAGS ?= --rules chip --no-latches
+SYN_LINT        = $(GATESYN) lint --top $(2) $(SYN_LINT_FLAGS) $(addprefix -f ,$(1)) $(3)
+
+# synthesis
+# SYN_LIBS is set by the flow settings, with the macro libraries last.
+# $(call SYN,<file lists>,<top>,<sdc>,<netlist>,<stages folder>,<extra options>)
+SYN_LIBS  ?=
+SYN_FLAGS ?= --threads $(TOOL_THREADS) --same-polarity
+SYN        = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYN_LIBS)) --sdc $(3) -o $(4) \
+             --stages $(5) $(SYN_FLAGS) $(6) $(addprefix -f ,$(1))
+
+# reference for the equivalence check
+# $(call EQ_REF,<file lists>,<top>,<reference netlist>,<extra options>)
+EQ_REF = $(GATESYN) ref --top $(2) $(addprefix --lib ,$(SYN_LIBS)) -o $(3) \
+         --findings $(3).findings $(4) $(addprefix -f ,$(1))
+
+# equivalence check, run inside the folder that holds the job file
+# Only exit 0 is a pass. Exit 2 means no answer and must fail the step.
+# $(call EQ,<job file>,<extra options>)
+EQ = $(EQCHECK) --config $(1) $(2)
+
+# place and route through the OpenROAD flow scripts
+# $(call PNR,<design config>,<netlist>,<sdc>,<make target>)
+PNR_FLOW_MAKEFILE ?= $(FLOW_HOME)/Makefile
+PNR = $(MAKE) -f $(PNR_FLOW_MAKEFILE) DESIGN_CONFIG=$(abspath $(1)) \
+      OPENROAD_EXE=$(shell command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+      SDC_FILE=$(abspath $(3)) NUM_CORES=$(TOOL_THREADS) $(4)
+
+# versions, for tools/README.rst
+TOOL_VERSIONS = for tool in $(POPPY) $(GATESYN) $(LAYPNR) $(EQCHECK); do $$tool --version; done
