@@ -1,0 +1,405 @@
+Interface specification
+=======================
+
+Frostburg-ME analyses 4:2:0 10-bit pictures one 64x64 luma CTU at a time and
+writes, for every CTU, a decision record, an 8x8 motion field and a 4:1
+decimated tile. Software programs up to eight contexts through an AXI4-Lite
+register file and queues pictures as 64-byte descriptors in one ring per
+context. All memory traffic goes through one 256-bit AXI4 manager. Every
+computation is fixed in the algorithm specification.
+
+Builds
+------
+
+=========================  ===========  ===========
+parameter                  large build  small build
+=========================  ===========  ===========
+contexts (``CONTEXTS``)    8            4
+SAD engines (``ENGINES``)  4            1
+``MAX_WIDTH``              3840         1920
+``MAX_HEIGHT``             2160         1080
+=========================  ===========  ===========
+
+Ports
+-----
+
+The block has one clock ``clk`` and one asynchronous active-low reset
+``rst_n``. Every input is sampled and every output driven on the rising edge
+of ``clk``.
+
+==================  ===  =====  ===============================================
+port                dir  width  meaning
+==================  ===  =====  ===============================================
+clk                 in   1      clock, 320 MHz
+rst_n               in   1      asynchronous reset, active low
+s_axil_aw*          in   16     register write address (awvalid, awready,
+                                awaddr, awprot ignored)
+s_axil_w*           in   32     register write data (wvalid, wready, wdata,
+                                wstrb)
+s_axil_b*           out  2      write response (bvalid, bready, bresp)
+s_axil_ar*          in   16     register read address (arvalid, arready,
+                                araddr, arprot ignored)
+s_axil_r*           out  32     read data (rvalid, rready, rdata, rresp)
+m_axi_aw*           out  40     write address: awid[3:0], awaddr[39:0],
+                                awlen[7:0], awsize[2:0], awburst[1:0],
+                                awvalid, awready
+m_axi_w*            out  256    write data: wdata, wstrb[31:0], wlast,
+                                wvalid, wready
+m_axi_b*            in   2      write response: bid[3:0], bresp, bvalid,
+                                bready
+m_axi_ar*           out  40     read address: arid[3:0], araddr, arlen,
+                                arsize, arburst, arvalid, arready
+m_axi_r*            in   256    read data: rid[3:0], rdata, rresp, rlast,
+                                rvalid, rready
+notify_valid        out  1      a CTU record has landed in memory
+notify_ready        in   1      the downstream stage takes the beat
+notify_ctx          out  3      context of the record
+notify_poc          out  32     POC of the record's picture
+notify_ctu          out  11     CTU index of the record
+irq                 out  1      level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+==================  ===  =====  ===============================================
+
+Both AXI ports follow AXI4 and AXI4-Lite. Every burst of the manager has
+``size`` 5 (32 bytes), ``burst`` INCR, at most 16 beats, and starts on a
+512-byte boundary or inside a 512-byte block it does not leave, so no burst
+crosses 4 KB. Write strobes are all ones. The manager holds ``rready`` and
+``bready`` high outside reset, because every client reserves room for its data
+before it issues a read. At most 16 read bursts are outstanding. Read IDs name
+the client (0 descriptors, 1 source, 2 full-resolution window, 3 decimated
+window and co-located field). Write IDs name the picture slot, so the writes
+of one picture return their responses in order. W beats follow AW order.
+
+The notify stream is valid/ready. A beat is sent only after the write response
+of the CTU's record, which is the last write of that CTU, so the motion field,
+decimated tile and record are all in memory. A stalled notify port holds the
+record writer and, behind it, the pipeline. Nothing is dropped.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer. It is also the reset of both AXI interfaces, so the memory and
+the host drop every transaction in flight. Reset clears every context, ring
+pointer, configuration bank, queue, counter and outstanding-transfer count.
+While ``rst_n`` or the synchronized reset is asserted, every ``ready`` and
+``valid`` output of the block is low, so no port accepts a transfer, and
+``irq`` is low. The first transfer can be accepted in the third cycle after
+``rst_n`` rises. Contents of the per-QP tables are undefined after reset
+until written. A read or write response that arrives without a request is a
+protocol error of the environment and is caught by the block's assertions.
+
+Register map
+------------
+
+Registers are 32 bits wide at 32-bit aligned addresses. Writes use ``wstrb``
+per byte, except that the write-only command registers act on any write.
+Reads of unmapped addresses return 0 and every response is OKAY. The port
+handles one read and one write at a time. A write is accepted when both its
+address and data have arrived, in either order.
+
+Global registers
+^^^^^^^^^^^^^^^^
+
+=======  ===============  ======  =============================================
+offset   name             access  fields
+=======  ===============  ======  =============================================
+0x000    ID               RO      0x464D4531
+0x004    BUILD            RO      [7:0] contexts, [15:8] engines
+0x008    MAX_SIZE         RO      [15:0] MAX_WIDTH, [31:16] MAX_HEIGHT
+0x010    CTRL             RW      [0] enable: the scheduler dispatches only
+                                  while set (reset 0)
+0x014    STATUS           RO      [0] busy (a picture slot is in use),
+                                  [1] completion queue not empty
+0x018    IRQ_STATUS       RO/W1C  [0] completion queue not empty (RO),
+                                  [1] error completion posted,
+                                  [2] abort done, [3] commit rejected
+0x01C    IRQ_ENABLE       RW      [3:0] enables for IRQ_STATUS
+0x020    CPL_COUNT        RO      [5:0] entries in the completion queue
+0x024    CPL_WORD         RO      head entry: [2:0] context, [7:4] status,
+                                  [27:16] CTUs done, [31] entry valid
+0x028    CPL_POC          RO      head entry POC
+0x02C    CPL_CYCLES       RO      head entry cycles from dispatch to posting
+0x030    CPL_POP          WO      any write removes the head entry
+0x040    CNT_RD_BEATS     RO      read beats received
+0x044    CNT_WR_BEATS     RO      write beats sent
+0x048    CNT_CYCLES       RO      cycles since reset
+0x04C    CNT_BUSY         RO      cycles with a picture slot in use
+0x050    CNT_CTUS         RO      CTU records written
+0x05C    CNT_CLEAR        WO      any write clears the five counters
+=======  ===============  ======  =============================================
+
+Counters are 32 bits and wrap. The completion queue holds 32 entries. A pop
+of an empty queue is ignored.
+
+Context registers
+^^^^^^^^^^^^^^^^^
+
+Context ``c`` occupies ``0x1000 + 0x400 c``. Configuration fields and the
+per-QP table are those of the edit bank.
+
+=============  ===============  ======  =======================================
+offset         name             access  fields
+=============  ===============  ======  =======================================
+0x000          RING_BASE_LO     RW      [31:6] ring address bits 31:6; a write
+                                        sets RING_HEAD and RING_TAIL to 0
+0x004          RING_BASE_HI     RW      [7:0] ring address bits 39:32
+0x008          RING_SIZE        RW      [12:0] entries, 1 to 4096
+0x00C          RING_HEAD        RO      [12:0] next entry the block reads
+0x010          RING_TAIL        RW      [12:0] doorbell: one past the last
+                                        submitted entry
+0x020          CFG_SIZE         RW      [11:0] width, [27:16] height
+0x024          CFG_SEARCH       RW      [7:0] range_x, [22:16] range_y,
+                                        [25:24] refs
+0x028          CFG_TEMPORAL     RW      [7:0] thr_h, [15:8] thr_v
+0x030          COMMIT           WO      any write commits the edit bank
+0x034          EPOCH            RO      [7:0] active epoch, [15:8] staged
+                                        epoch, [16] staged valid,
+                                        [17] active valid
+0x038          ABORT            WO      any write aborts the context
+0x03C          CTX_STATUS       RO/W1C  [0] abort pending (RO),
+                                        [1] abort done, [2] commit rejected,
+                                        [3] doorbell rejected,
+                                        [9:8] pictures in flight (RO),
+                                        [10] co-located field usable (RO)
+0x200 + 8 qp   QP_THR           RW      [15:0] thr_homogeneous,
+                                        [31:16] thr_flat
+0x204 + 8 qp   QP_LAMBDA        RW      [15:0] lambda (12.4 fixed point)
+=============  ===============  ======  =======================================
+
+``qp`` runs from 0 to 51. Ring registers may be written only while the
+context has no descriptor pending and no picture in flight. A doorbell value
+of RING_SIZE or more is rejected and sets bit 3 of CTX_STATUS.
+
+Configuration and epochs
+------------------------
+
+Each context has three configuration banks whose roles (edit, staged, active)
+rotate. Software writes only the edit bank. A commit validates it. A valid
+edit bank becomes the staged configuration in one cycle and takes the
+context's next epoch (an 8-bit counter that starts at 0 and increments with
+every accepted commit). The bank that leaves the staged or idle role becomes
+the new edit bank and is loaded with a copy of the committed bank, 52 table
+rows and the fields, so software edits on top of what it committed. Register
+writes to the context's edit bank wait (``wready`` low) until the copy ends.
+A second commit before binding replaces the staged configuration with a new
+epoch. A rejected commit changes nothing and sets bit 2 of CTX_STATUS and bit
+3 of IRQ_STATUS. A commit is valid when width and height are multiples of 8
+between 64 and the build's maximum, ``range_x`` is a multiple of 4 up to 128,
+``range_y`` a multiple of 4 up to 64, and ``refs`` at most 2.
+
+``fme_submit`` reads EPOCH and writes the staged epoch, if valid, else the
+active one, into the descriptor.
+
+At dispatch the descriptor's epoch is compared with the context's state in
+that cycle. A match with the active epoch runs the picture under the active
+configuration. A match with the staged epoch binds the staged configuration
+(it becomes active) and runs the picture. Anything else retires the
+descriptor with status EPOCH_ERROR. A commit in the same cycle as a dispatch
+check is not seen by that check. Dispatch reads the picture's QP row from the
+table before any register write to the table in the same cycle.
+
+Binding a configuration whose width, height or refs differ from the active
+one, and the first binding after reset, start a new *geometry*. The first
+picture dispatched under a new geometry searches no reference and uses no
+co-located field.
+
+Descriptor
+----------
+
+Descriptors are 64 bytes, eight little-endian 64-bit words, at ring address
+``base + 64 i``.
+
+====  =========  ===============================================================
+word  name       fields
+====  =========  ===============================================================
+0     header     [2:0] context, [15:8] epoch, [21:16] QP, [24] ref0 supplied,
+                 [25] ref1 supplied, [26] co-located field supplied,
+                 [63:32] POC
+1     src        source luma plane address
+2     ref0       reference 0 luma plane address
+3     ref1       reference 1 luma plane address
+4     ref0_dec   reference 0 decimated plane address
+5     ref1_dec   reference 1 decimated plane address
+6     colmv      co-located motion field address
+7     out        output buffer address
+====  =========  ===============================================================
+
+A descriptor is malformed when its context field differs from its ring's
+context, when its QP exceeds 51, or when any address it uses has bits 8:0 or
+63:40 set. Addresses of references and fields that are not supplied are not
+checked. A malformed descriptor is retired with status DESC_ERROR, a read
+error on the descriptor with DESC_READ, and neither runs.
+
+Reference ``r`` is searched when it is supplied, ``r < refs``, and the picture
+is not the first of its geometry. The co-located field is used when it is
+supplied, the picture is not the first of its geometry, and the previous
+picture of the context has not ended with an error, an abort or short of its
+CTU count (it may still be in flight). A picture that uses the field of a
+predecessor that later fails ends with DEPENDENCY. The same holds for a
+picture whose searched decimated reference is the predecessor's own output.
+
+Memory layouts
+--------------
+
+Luma planes hold 64x64 tiles of 16-bit little-endian samples (10 significant
+bits in the low bits), tiles in raster order, ``ceil(W/64)`` tiles per tile
+row. Tile ``(tx, ty)`` starts at ``base + 8192 (ty * cols + tx)``; within it,
+sample ``(x, y)`` is at byte ``128 y + 2 x``. Beat ``k`` of burst ``b``
+(``b`` 0 to 15, 16 beats each) holds row ``4 b + k div 4``, samples ``16 (k
+mod 4)`` to ``16 (k mod 4) + 15``. Memory past the picture edge inside an
+edge tile is never used.
+
+The output buffer at ``out`` holds, for a picture of ``n`` CTUs:
+
+=========================  ==========================  =============
+region                     start                       size per CTU
+=========================  ==========================  =============
+records                    ``out``                     2,560 bytes
+motion field               ``out + 2560 n``            512 bytes
+decimated plane            ``out + 3072 n``            512 bytes
+=========================  ==========================  =============
+
+CTU ``k`` uses the ``k``-th entry of each region. A decimated tile is 16 beats,
+beat ``i`` holding row ``i`` as 16 little-endian 16-bit samples. A motion
+field entry holds 64 blocks of 8 bytes in raster block order (``8 by + bx``),
+each block four little-endian signed 16-bit values: reference 0 x and y, then
+reference 1 x and y. The decimated plane and motion field of a picture serve
+later pictures as ``ref*_dec`` and ``colmv``.
+
+Record
+^^^^^^
+
+A record is one header beat followed by one beat per leaf CU in z-order, at
+most 65 beats. The rest of the 2,560-byte slot is not written.
+
+Header beat:
+
+=========  ================================================
+bits       field
+=========  ================================================
+7:0        context
+15:8       epoch
+21:16      QP
+31:24      leaf count, 1 to 64
+63:32      POC
+74:64      CTU index
+85:80      cx
+93:88      cy
+96         reference 0 searched
+97         reference 1 searched
+98         co-located field used
+137:128    reference 0 anchor x (signed)
+147:138    reference 0 anchor y (signed)
+157:148    reference 1 anchor x (signed)
+167:158    reference 1 anchor y (signed)
+169:168    spatial class of the 64x64 node
+=========  ================================================
+
+Leaf beat:
+
+=========  ==============================================================
+bits       field
+=========  ==============================================================
+2:0        x offset in units of 8
+5:3        y offset in units of 8
+7:6        size: 0 for 8, 1 for 16, 2 for 32, 3 for 64
+9:8        spatial class: 0 textured, 1 homogeneous, 2 flat
+10         temporally homogeneous
+11         skip candidate
+12         early termination
+15:13      inter shortlist: [13] 2Nx2N, [14] 2NxN, [15] Nx2N
+39:16      intra shortlist, mode ``k`` in bits ``16 + 6k`` upward
+254:40     five unit fields of 43 bits, unit ``u`` at ``40 + 43u``:
+           2Nx2N, 2NxN upper, 2NxN lower, Nx2N left, Nx2N right
+=========  ==============================================================
+
+A unit field holds [0] reference, [10:1] vector x, [20:11] vector y (signed)
+and [42:21] SAD. Unused bits of both beats are 0. Anchors of references that
+are not searched are 0.
+
+Write order
+^^^^^^^^^^^
+
+For each CTU the record writer writes the motion field entry, then the
+decimated tile, then the record, and sends the notify beat after the
+record's write response.
+
+Dispatch and ordering
+---------------------
+
+The block keeps four picture slots. The scheduler picks the next picture
+round-robin among contexts with a descriptor ready, a free slot and a
+reserved completion entry. A context has at most two pictures in flight, and
+its next picture is dispatched once the previous one has started its last
+CTU in the source fetch. Every unit handles CTUs in dispatch order, so each
+context's records leave in submission order.
+
+A picture's decimated-reference and co-located reads of CTU ``k`` wait until
+the previous picture of the same context has its write of CTU ``k``
+acknowledged or has ended, when that predecessor is the one the reference or
+field names (its ``out`` regions match the address).
+
+Errors and abort
+^^^^^^^^^^^^^^^^
+
+A read or write error response marks its picture. The picture starts no
+further CTUs, finishes those already started, and posts READ_ERROR or
+WRITE_ERROR with the CTUs done, which equals the records in memory.
+
+A write to ABORT sets abort pending. The context starts no further CTUs of its
+pictures. CTUs already started complete and their records are written. Every
+descriptor between RING_HEAD and the RING_TAIL value at the time of the abort
+is read and retired with status ABORTED, and so is every picture in flight,
+with its CTUs done. Abort done is set, and abort pending cleared, when every
+such completion is posted, every write response of the context has arrived,
+and no read of the context is outstanding or still to be issued. A doorbell
+written while an abort is pending is kept, and its descriptors run after the
+abort is done. An ABORT write while an abort is pending is ignored.
+
+Completion entry
+^^^^^^^^^^^^^^^^
+
+Every descriptor produces exactly one completion entry, in the order the
+descriptors of that context were read. The entry carries context, POC,
+status, CTUs done and the cycles from dispatch to posting.
+
+======  ============  ====================================================
+code    status        meaning
+======  ============  ====================================================
+0       OK            every CTU done, no error
+1       ABORTED       ended by an abort
+2       EPOCH_ERROR   epoch matched neither the active nor staged epoch
+3       DESC_ERROR    malformed descriptor
+4       DESC_READ     error response on the descriptor read
+5       READ_ERROR    error response on a picture read
+6       WRITE_ERROR   error response on a picture write
+7       DEPENDENCY    the predecessor whose output it reads failed
+======  ============  ====================================================
+
+Requests that meet
+------------------
+
+====================================================  =========================
+case                                                  outcome
+====================================================  =========================
+commit in the cycle of a dispatch check               the check sees the state
+                                                      before the commit
+second commit before binding                          new epoch replaces the
+                                                      staged one
+table or field write during the post-commit copy      write waits for the copy
+table write in the cycle of a dispatch read           the dispatch reads first
+doorbell in the cycle of an abort                     the abort takes the
+                                                      older tail, the new tail
+                                                      runs after abort done
+ABORT while an abort is pending                       ignored
+pop of an empty completion queue                      ignored
+completion posted in the cycle of a pop               both take effect
+notify stall while write responses arrive             responses are counted,
+                                                      notify beats wait in
+                                                      order
+register read and write in the same cycle             both proceed, the read
+                                                      returns the old value
+W1C write and a new event on the same bit             the bit stays set
+ring register write while the ring is busy            undefined, software must
+                                                      not do it
+====================================================  =========================
