@@ -1,0 +1,626 @@
+module fme_job_context
+  import fme_pkg::*;
+  import fme_job_pkg::*;
+#(
+    parameter int CONTEXT_INDEX = 0,
+    parameter int MAX_WIDTH = 3840,
+    parameter int MAX_HEIGHT = 2160
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // register access
+    input  logic                    reg_ctx_req_valid_i,
+    input  logic                    reg_ctx_req_write_i,
+    input  logic [CTX_OFFSET_W-1:0] reg_ctx_req_offset_i,
+    input  logic [  REG_DATA_W-1:0] reg_ctx_req_wdata_i,
+    input  logic [  REG_STRB_W-1:0] reg_ctx_req_wstrb_i,
+    output logic                    ctx_reg_req_ready_o,
+    output logic                    ctx_reg_rsp_valid_o,
+    output logic [  REG_DATA_W-1:0] ctx_reg_rsp_rdata_o,
+
+    // ring fetch
+    output logic                       ctx_fetch_need_o,
+    output axi_addr_t                  ctx_fetch_addr_o,
+    input  logic                       fetch_ctx_grant_i,
+    input  logic                       fetch_ctx_beat_valid_i,
+    input  logic                       fetch_ctx_beat_second_i,
+    input  logic      [AXI_DATA_W-1:0] fetch_ctx_beat_data_i,
+    input  logic                       fetch_ctx_beat_err_i,
+
+    // dispatch
+    output logic          ctx_sched_ready_o,
+    output logic          ctx_sched_epoch_ok_o,
+    output desc_t         ctx_sched_desc_o,
+    output cfg_t          ctx_sched_cfg_o,
+    output logic          ctx_sched_new_geometry_o,
+    input  logic          sched_ctx_check_i,
+    input  logic          sched_ctx_fire_i,
+    output qp_row_t       ctx_sched_qp_row_o,
+    input  logic    [1:0] sched_ctx_inflight_i,
+    input  logic          sched_ctx_colmv_usable_i,
+
+    // retirement without a slot
+    output logic                ctx_cpl_retire_valid_o,
+    output status_e             ctx_cpl_retire_status_o,
+    output logic    [POC_W-1:0] ctx_cpl_retire_poc_o,
+    input  logic                cpl_ctx_retire_ready_i,
+
+    // events and state
+    output logic ctx_job_abort_pending_o,
+    output logic ctx_job_abort_done_o,
+    output logic ctx_job_commit_reject_o
+);
+
+  localparam logic [CTX_W-1:0] ContextField = CTX_W'(CONTEXT_INDEX);
+
+  typedef enum logic [1:0] {
+    COPY_READ,
+    COPY_CAPTURE,
+    COPY_WRITE
+  } copy_phase_e;
+
+  // ring
+  logic [AXI_ADDR_W-1:6] ring_base_q;
+  logic [RING_INDEX_W-1:0] ring_size_q;
+  logic [RING_INDEX_W-1:0] ring_head_q;
+  logic [RING_INDEX_W-1:0] ring_tail_q;
+  logic [RING_INDEX_W-1:0] ring_head_next;
+  logic [RING_INDEX_W-1:0] ring_fetch_limit;
+  logic ring_wrap;
+  axi_addr_t fetch_addr_q;
+  logic fetch_reload_q;
+  logic fetch_pending_q;
+
+  // descriptor held ahead of dispatch
+  desc_t desc_q;
+  logic desc_valid_q;
+  status_e desc_status_q;
+  logic desc_head_bad_q;
+  logic desc_read_bad_q;
+  logic desc_epoch_error_q;
+  logic [REF_COUNT-1:0] beat_ref_supplied;
+  logic beat_colmv_supplied;
+  logic [63:0] beat_word[4];
+  logic beat_first_bad;
+  logic beat_second_bad;
+
+  // banks and epochs
+  cfg_t cfg_bank_q[BANK_COUNT];
+  logic [BANK_W-1:0] edit_bank_q;
+  logic [BANK_W-1:0] staged_bank_q;
+  logic [BANK_W-1:0] active_bank_q;
+  logic staged_valid_q;
+  logic active_valid_q;
+  logic [EPOCH_W-1:0] staged_epoch_q;
+  logic [EPOCH_W-1:0] active_epoch_q;
+  logic [EPOCH_W-1:0] next_epoch_q;
+  logic match_active;
+  logic match_staged;
+  logic [BANK_W-1:0] sched_bank;
+  logic bind_staged;
+  logic commit_fire;
+  logic commit_valid;
+  cfg_t edit_cfg;
+  logic [BANK_W-1:0] idle_bank_after_bind;
+
+  // post-commit copy
+  logic copy_busy_q;
+  copy_phase_e copy_phase_q;
+  logic [QP_W-1:0] copy_row_q;
+  logic [BANK_W-1:0] copy_src_q;
+  logic [BANK_W-1:0] copy_dst_q;
+  logic [TABLE_LANES-1:0][7:0] copy_hold_q;
+  logic copy_read;
+  logic copy_write;
+  logic copy_row_last;
+
+  // table RAM
+  logic [TABLE_LANES-1:0] ram_en;
+  logic ram_we;
+  logic [TABLE_ADDR_W-1:0] ram_addr;
+  logic [TABLE_LANES-1:0][7:0] ram_wdata;
+  logic [TABLE_LANES-1:0][7:0] ram_rdata;
+
+  // register access
+  logic req_fire;
+  logic req_write;
+  logic req_table;
+  logic req_table_row_ok;
+  logic [QP_W-1:0] req_qp;
+  logic req_lambda;
+  logic req_edit_write;
+  logic [REG_DATA_W-1:0] req_old;
+  logic [REG_DATA_W-1:0] req_merged;
+  logic [REG_DATA_W-1:0] read_data;
+  logic rsp_valid_q;
+  logic rsp_table_q;
+  logic rsp_lambda_q;
+  logic [REG_DATA_W-1:0] rsp_rdata_q;
+
+  // abort and status
+  logic abort_pending_q;
+  logic [RING_INDEX_W-1:0] abort_tail_q;
+  logic abort_done_q;
+  logic commit_reject_q;
+  logic doorbell_reject_q;
+  logic abort_fire;
+  logic abort_finish;
+  logic doorbell_fire;
+  logic doorbell_reject;
+  logic status_clear_fire;
+  logic retire_fire;
+
+  function automatic logic [REG_DATA_W-1:0] strobe_merge(input logic [REG_DATA_W-1:0] old_value,
+                                                         input logic [REG_DATA_W-1:0] new_value,
+                                                         input logic [REG_STRB_W-1:0] strobe);
+    logic [REG_DATA_W-1:0] merged;
+    for (int b = 0; b < REG_STRB_W; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  localparam logic [63:0] AddressBadBits = 64'hFFFF_FF00_0000_01FF;
+
+  function automatic logic address_bad(input logic [63:0] address);
+    return |(address & AddressBadBits);
+  endfunction
+
+  function automatic logic [TABLE_ADDR_W-1:0] table_address(input logic [BANK_W-1:0] bank,
+                                                            input logic [QP_W-1:0] row);
+    logic [TABLE_ADDR_W-1:0] bank_base;
+    bank_base = {bank, 5'b0} + {1'b0, bank, 4'b0} + {3'b0, bank, 2'b0};
+    return bank_base + TABLE_ADDR_W'(row);
+  endfunction
+
+  // The temporal thresholds take any value, so the check leaves them unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic config_valid(input cfg_t cfg);
+    logic size_ok;
+    logic search_ok;
+    size_ok = (cfg.width[2:0] == '0) && (cfg.width >= PIC_DIM_W'(CTU_SIZE)) &&
+        (cfg.width <= PIC_DIM_W'(MAX_WIDTH)) && (cfg.height[2:0] == '0) &&
+        (cfg.height >= PIC_DIM_W'(CTU_SIZE)) && (cfg.height <= PIC_DIM_W'(MAX_HEIGHT));
+    search_ok = (cfg.range_x[1:0] == '0) && (cfg.range_x <= RANGE_X_W'(RANGE_X_MAX)) &&
+        (cfg.range_y[1:0] == '0) && (cfg.range_y <= RANGE_Y_W'(RANGE_Y_MAX)) &&
+        (cfg.refs <= REFS_W'(REF_COUNT));
+    return size_ok && search_ok;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // request decode
+  assign req_write = reg_ctx_req_write_i;
+  assign req_table = reg_ctx_req_offset_i[9];
+  assign req_qp = reg_ctx_req_offset_i[8:3];
+  assign req_lambda = reg_ctx_req_offset_i[2];
+  assign req_table_row_ok = req_table && (req_qp <= QP_W'(QP_MAX));
+  assign req_edit_write = req_write && ((reg_ctx_req_offset_i == CTX_CFG_SIZE) ||
+                                        (reg_ctx_req_offset_i == CTX_CFG_SEARCH) ||
+                                        (reg_ctx_req_offset_i == CTX_CFG_TEMPORAL) ||
+                                        (reg_ctx_req_offset_i == CTX_COMMIT));
+
+  // Table and edit-field accesses wait for the copy, and table accesses also yield the
+  // RAM to a dispatch read in the same cycle.
+  assign ctx_reg_req_ready_o = !(copy_busy_q && (req_table || req_edit_write)) &&
+      !(req_table && sched_ctx_fire_i);
+  assign req_fire = reg_ctx_req_valid_i && ctx_reg_req_ready_o;
+
+  assign edit_cfg = cfg_bank_q[edit_bank_q];
+
+  // register read values
+  always_comb begin
+    read_data = '0;
+    unique case (reg_ctx_req_offset_i)
+      CTX_RING_BASE_LO: read_data = {ring_base_q[31:6], 6'b0};
+      CTX_RING_BASE_HI: read_data = REG_DATA_W'(ring_base_q[AXI_ADDR_W-1:32]);
+      CTX_RING_SIZE: read_data = REG_DATA_W'(ring_size_q);
+      CTX_RING_HEAD: read_data = REG_DATA_W'(ring_head_q);
+      CTX_RING_TAIL: read_data = REG_DATA_W'(ring_tail_q);
+      CTX_CFG_SIZE: read_data = {4'b0, edit_cfg.height, 4'b0, edit_cfg.width};
+      CTX_CFG_SEARCH: begin
+        read_data = {6'b0, edit_cfg.refs, 1'b0, edit_cfg.range_y, 8'b0, edit_cfg.range_x};
+      end
+      CTX_CFG_TEMPORAL: read_data = {16'b0, edit_cfg.temporal_thr_v, edit_cfg.temporal_thr_h};
+      CTX_EPOCH: begin
+        read_data = {14'b0, active_valid_q, staged_valid_q, staged_epoch_q, active_epoch_q};
+      end
+      CTX_STATUS: begin
+        read_data = {
+          21'b0,
+          sched_ctx_colmv_usable_i,
+          sched_ctx_inflight_i,
+          4'b0,
+          doorbell_reject_q,
+          commit_reject_q,
+          abort_done_q,
+          abort_pending_q
+        };
+      end
+      default: read_data = '0;
+    endcase
+  end
+
+  assign req_old = read_data;
+  assign req_merged = strobe_merge(req_old, reg_ctx_req_wdata_i, reg_ctx_req_wstrb_i);
+
+  // command decode
+  assign commit_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_COMMIT);
+  assign commit_valid = config_valid(edit_cfg);
+  assign abort_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_ABORT) &&
+      !abort_pending_q;
+  assign doorbell_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_RING_TAIL);
+  assign doorbell_reject = doorbell_fire && (req_merged[RING_INDEX_W-1:0] >= ring_size_q);
+  assign status_clear_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_STATUS) &&
+      reg_ctx_req_wstrb_i[0];
+
+  // epoch check against the state of this cycle
+  assign match_active = active_valid_q && (desc_q.epoch == active_epoch_q);
+  assign match_staged = staged_valid_q && (desc_q.epoch == staged_epoch_q);
+  assign sched_bank = match_active ? active_bank_q : staged_bank_q;
+  assign bind_staged = sched_ctx_fire_i && !match_active && match_staged;
+  assign idle_bank_after_bind = bind_staged ? active_bank_q : staged_bank_q;
+
+  assign ctx_sched_ready_o = desc_valid_q && (desc_status_q == STATUS_OK) &&
+      !desc_epoch_error_q && !abort_pending_q;
+  assign ctx_sched_epoch_ok_o = match_active || match_staged;
+  assign ctx_sched_desc_o = desc_q;
+  assign ctx_sched_cfg_o = cfg_bank_q[sched_bank];
+  assign ctx_sched_new_geometry_o = !match_active && (!active_valid_q ||
+      (cfg_bank_q[staged_bank_q].width != cfg_bank_q[active_bank_q].width) ||
+      (cfg_bank_q[staged_bank_q].height != cfg_bank_q[active_bank_q].height) ||
+      (cfg_bank_q[staged_bank_q].refs != cfg_bank_q[active_bank_q].refs));
+
+  // bank roles and epochs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edit_bank_q    <= BANK_W'(0);
+      staged_bank_q  <= BANK_W'(1);
+      active_bank_q  <= BANK_W'(2);
+      staged_valid_q <= 1'b0;
+      active_valid_q <= 1'b0;
+      staged_epoch_q <= '0;
+      active_epoch_q <= '0;
+      next_epoch_q   <= '0;
+    end else begin
+      if (bind_staged) begin
+        active_bank_q  <= staged_bank_q;
+        active_valid_q <= 1'b1;
+        active_epoch_q <= staged_epoch_q;
+      end
+      if (commit_fire && commit_valid) begin
+        staged_bank_q  <= edit_bank_q;
+        edit_bank_q    <= idle_bank_after_bind;
+        staged_valid_q <= 1'b1;
+        staged_epoch_q <= next_epoch_q;
+        next_epoch_q   <= next_epoch_q + 1'b1;
+      end else if (bind_staged) begin
+        staged_bank_q  <= active_bank_q;
+        staged_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // configuration fields of the banks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BANK_COUNT; b++) begin
+        cfg_bank_q[b] <= '0;
+      end
+    end else begin
+      if (commit_fire && commit_valid) begin
+        cfg_bank_q[idle_bank_after_bind] <= edit_cfg;
+      end else if (req_fire && req_write) begin
+        unique case (reg_ctx_req_offset_i)
+          CTX_CFG_SIZE: begin
+            cfg_bank_q[edit_bank_q].width  <= req_merged[PIC_DIM_W-1:0];
+            cfg_bank_q[edit_bank_q].height <= req_merged[16+:PIC_DIM_W];
+          end
+          CTX_CFG_SEARCH: begin
+            cfg_bank_q[edit_bank_q].range_x <= req_merged[RANGE_X_W-1:0];
+            cfg_bank_q[edit_bank_q].range_y <= req_merged[16+:RANGE_Y_W];
+            cfg_bank_q[edit_bank_q].refs    <= req_merged[24+:REFS_W];
+          end
+          CTX_CFG_TEMPORAL: begin
+            cfg_bank_q[edit_bank_q].temporal_thr_h <= req_merged[TEMPORAL_THR_W-1:0];
+            cfg_bank_q[edit_bank_q].temporal_thr_v <= req_merged[8+:TEMPORAL_THR_W];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // post-commit table copy, yielding the RAM to dispatch reads
+  assign copy_row_last = (copy_row_q == QP_W'(QP_MAX));
+  assign copy_read = copy_busy_q && (copy_phase_q == COPY_READ) && !sched_ctx_fire_i;
+  assign copy_write = copy_busy_q && (copy_phase_q != COPY_READ) && !sched_ctx_fire_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_busy_q  <= 1'b0;
+      copy_phase_q <= COPY_READ;
+      copy_row_q   <= '0;
+      copy_src_q   <= '0;
+      copy_dst_q   <= '0;
+    end else begin
+      if (commit_fire && commit_valid) begin
+        copy_busy_q  <= 1'b1;
+        copy_phase_q <= COPY_READ;
+        copy_row_q   <= '0;
+        copy_src_q   <= edit_bank_q;
+        copy_dst_q   <= idle_bank_after_bind;
+      end else if (copy_read) begin
+        copy_phase_q <= COPY_CAPTURE;
+      end else if (copy_write) begin
+        copy_phase_q <= COPY_READ;
+        copy_row_q   <= copy_row_q + 1'b1;
+        if (copy_row_last) begin
+          copy_busy_q <= 1'b0;
+        end
+      end else if (copy_busy_q && (copy_phase_q == COPY_CAPTURE)) begin
+        copy_phase_q <= COPY_WRITE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_busy_q && (copy_phase_q == COPY_CAPTURE)) begin
+      copy_hold_q <= ram_rdata;
+    end
+  end
+
+  // table RAM port: dispatch, then register access, then copy
+  always_comb begin
+    ram_en    = '0;
+    ram_we    = 1'b0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    if (sched_ctx_fire_i) begin
+      ram_en   = '1;
+      ram_addr = table_address(sched_bank, desc_q.qp);
+    end else if (req_fire && req_table_row_ok) begin
+      ram_we    = req_write;
+      ram_addr  = table_address(edit_bank_q, req_qp);
+      ram_wdata = {reg_ctx_req_wdata_i[15:0], reg_ctx_req_wdata_i};
+      if (!req_write) begin
+        ram_en = '1;
+      end else if (req_lambda) begin
+        ram_en = {reg_ctx_req_wstrb_i[1:0], 4'b0};
+      end else begin
+        ram_en = {2'b0, reg_ctx_req_wstrb_i};
+      end
+    end else if (copy_read) begin
+      ram_en   = '1;
+      ram_addr = table_address(copy_src_q, copy_row_q);
+    end else if (copy_write) begin
+      ram_en    = '1;
+      ram_we    = 1'b1;
+      ram_addr  = table_address(copy_dst_q, copy_row_q);
+      ram_wdata = (copy_phase_q == COPY_CAPTURE) ? ram_rdata : copy_hold_q;
+    end
+  end
+
+  for (genvar lane = 0; lane < TABLE_LANES; lane++) begin : g_table_lane
+    fme_ram_sp #(
+        .DEPTH (TABLE_DEPTH),
+        .WIDTH (8),
+        .ADDR_W(TABLE_ADDR_W)
+    ) u_table (
+        .clk        (clk),
+        .ram_en_i   (ram_en[lane]),
+        .ram_we_i   (ram_we),
+        .ram_addr_i (ram_addr),
+        .ram_wdata_i(ram_wdata[lane]),
+        .ram_rdata_o(ram_rdata[lane])
+    );
+  end
+
+  assign ctx_sched_qp_row_o = ram_rdata;
+
+  // ring pointers, doorbell and fetch address
+  assign ring_wrap = (ring_head_q + 1'b1) >= ring_size_q;
+  assign ring_head_next = ring_wrap ? '0 : ring_head_q + 1'b1;
+  assign ring_fetch_limit = abort_pending_q ? abort_tail_q : ring_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_base_q    <= '0;
+      ring_size_q    <= '0;
+      ring_head_q    <= '0;
+      ring_tail_q    <= '0;
+      fetch_addr_q   <= '0;
+      fetch_reload_q <= 1'b0;
+    end else begin
+      fetch_reload_q <= 1'b0;
+      if (req_fire && req_write && (reg_ctx_req_offset_i == CTX_RING_BASE_LO)) begin
+        ring_base_q[31:6] <= req_merged[31:6];
+        ring_head_q       <= '0;
+        ring_tail_q       <= '0;
+        fetch_reload_q    <= 1'b1;
+      end else if (req_fire && req_write && (reg_ctx_req_offset_i == CTX_RING_BASE_HI)) begin
+        ring_base_q[AXI_ADDR_W-1:32] <= req_merged[AXI_ADDR_W-33:0];
+        fetch_reload_q               <= 1'b1;
+      end else if (req_fire && req_write && (reg_ctx_req_offset_i == CTX_RING_SIZE)) begin
+        ring_size_q <= req_merged[RING_INDEX_W-1:0];
+      end else if (doorbell_fire && !doorbell_reject) begin
+        ring_tail_q <= req_merged[RING_INDEX_W-1:0];
+      end
+      if (fetch_reload_q) begin
+        fetch_addr_q <= {ring_base_q, 6'b0} + AXI_ADDR_W'({ring_head_q, 6'b0});
+      end else if (fetch_ctx_grant_i) begin
+        ring_head_q <= ring_head_next;
+        fetch_addr_q <= ring_wrap ? {ring_base_q, 6'b0} : fetch_addr_q + AXI_ADDR_W'(DESCRIPTOR_BYTES);
+      end
+    end
+  end
+
+  assign ctx_fetch_need_o = !desc_valid_q && !fetch_pending_q && !fetch_reload_q &&
+      (ring_head_q != ring_fetch_limit);
+  assign ctx_fetch_addr_o = fetch_addr_q;
+
+  // descriptor beats
+  for (genvar w = 0; w < 4; w++) begin : g_beat_word
+    assign beat_word[w] = fetch_ctx_beat_data_i[64*w+:64];
+  end
+
+  assign beat_ref_supplied = beat_word[0][24+:REF_COUNT];
+  assign beat_colmv_supplied = beat_word[0][26];
+  assign beat_first_bad = (beat_word[0][CTX_W-1:0] != ContextField) ||
+      (beat_word[0][16+:QP_W] > QP_W'(QP_MAX)) || address_bad(
+      beat_word[1]
+  ) || (beat_ref_supplied[0] && address_bad(
+      beat_word[2]
+  )) || (beat_ref_supplied[1] && address_bad(
+      beat_word[3]
+  ));
+  assign beat_second_bad = (desc_q.ref_supplied[0] && address_bad(
+      beat_word[0]
+  )) || (desc_q.ref_supplied[1] && address_bad(
+      beat_word[1]
+  )) || (desc_q.colmv_supplied && address_bad(
+      beat_word[2]
+  )) || address_bad(
+      beat_word[3]
+  );
+
+  assign retire_fire = ctx_cpl_retire_valid_o && cpl_ctx_retire_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_pending_q    <= 1'b0;
+      desc_valid_q       <= 1'b0;
+      desc_status_q      <= STATUS_OK;
+      desc_head_bad_q    <= 1'b0;
+      desc_read_bad_q    <= 1'b0;
+      desc_epoch_error_q <= 1'b0;
+    end else begin
+      if (fetch_ctx_grant_i) begin
+        fetch_pending_q <= 1'b1;
+      end
+      if (fetch_ctx_beat_valid_i && !fetch_ctx_beat_second_i) begin
+        desc_head_bad_q <= beat_first_bad;
+        desc_read_bad_q <= fetch_ctx_beat_err_i;
+      end
+      if (fetch_ctx_beat_valid_i && fetch_ctx_beat_second_i) begin
+        fetch_pending_q    <= 1'b0;
+        desc_valid_q       <= 1'b1;
+        desc_epoch_error_q <= 1'b0;
+        if (desc_read_bad_q || fetch_ctx_beat_err_i) begin
+          desc_status_q <= STATUS_DESC_READ;
+        end else if (desc_head_bad_q || beat_second_bad) begin
+          desc_status_q <= STATUS_DESC_ERROR;
+        end else begin
+          desc_status_q <= STATUS_OK;
+        end
+      end
+      if (sched_ctx_check_i && !ctx_sched_epoch_ok_o) begin
+        desc_epoch_error_q <= 1'b1;
+      end
+      if (sched_ctx_fire_i || retire_fire) begin
+        desc_valid_q       <= 1'b0;
+        desc_epoch_error_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_ctx_beat_valid_i && !fetch_ctx_beat_second_i) begin
+      desc_q.epoch          <= beat_word[0][8+:EPOCH_W];
+      desc_q.qp             <= beat_word[0][16+:QP_W];
+      desc_q.ref_supplied   <= beat_ref_supplied;
+      desc_q.colmv_supplied <= beat_colmv_supplied;
+      desc_q.poc            <= beat_word[0][32+:POC_W];
+      desc_q.src_addr       <= beat_word[1][AXI_ADDR_W-1:0];
+      desc_q.ref_luma_addr  <= {beat_word[3][AXI_ADDR_W-1:0], beat_word[2][AXI_ADDR_W-1:0]};
+    end
+    if (fetch_ctx_beat_valid_i && fetch_ctx_beat_second_i) begin
+      desc_q.ref_dec_addr <= {beat_word[1][AXI_ADDR_W-1:0], beat_word[0][AXI_ADDR_W-1:0]};
+      desc_q.colmv_addr   <= beat_word[2][AXI_ADDR_W-1:0];
+      desc_q.out_addr     <= beat_word[3][AXI_ADDR_W-1:0];
+    end
+  end
+
+  // Descriptors that do not run post only when nothing of the context is in flight, so
+  // entries keep the order in which the ring was read.
+  assign ctx_cpl_retire_valid_o = desc_valid_q && (sched_ctx_inflight_i == '0) &&
+      (abort_pending_q || desc_epoch_error_q || (desc_status_q != STATUS_OK));
+  assign ctx_cpl_retire_status_o = abort_pending_q ? STATUS_ABORTED :
+      desc_epoch_error_q ? STATUS_EPOCH_ERROR : desc_status_q;
+  assign ctx_cpl_retire_poc_o = desc_q.poc;
+
+  // abort
+  assign abort_finish = abort_pending_q && (ring_head_q == abort_tail_q) && !fetch_pending_q &&
+      !desc_valid_q && (sched_ctx_inflight_i == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_pending_q <= 1'b0;
+      abort_tail_q    <= '0;
+    end else begin
+      if (abort_fire) begin
+        abort_pending_q <= 1'b1;
+        abort_tail_q    <= ring_tail_q;
+      end else if (abort_finish) begin
+        abort_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // context status, new events win over a clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_done_q      <= 1'b0;
+      commit_reject_q   <= 1'b0;
+      doorbell_reject_q <= 1'b0;
+    end else begin
+      if (abort_finish) begin
+        abort_done_q <= 1'b1;
+      end else if (status_clear_fire && reg_ctx_req_wdata_i[1]) begin
+        abort_done_q <= 1'b0;
+      end
+      if (commit_fire && !commit_valid) begin
+        commit_reject_q <= 1'b1;
+      end else if (status_clear_fire && reg_ctx_req_wdata_i[2]) begin
+        commit_reject_q <= 1'b0;
+      end
+      if (doorbell_reject) begin
+        doorbell_reject_q <= 1'b1;
+      end else if (status_clear_fire && reg_ctx_req_wdata_i[3]) begin
+        doorbell_reject_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ctx_job_abort_pending_o = abort_pending_q;
+  assign ctx_job_abort_done_o = abort_finish;
+  assign ctx_job_commit_reject_o = commit_fire && !commit_valid;
+
+  // read response one cycle after the request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q  <= 1'b0;
+      rsp_table_q  <= 1'b0;
+      rsp_lambda_q <= 1'b0;
+      rsp_rdata_q  <= '0;
+    end else begin
+      rsp_valid_q <= req_fire;
+      if (req_fire) begin
+        rsp_table_q  <= req_table_row_ok && !req_write;
+        rsp_lambda_q <= req_lambda;
+        rsp_rdata_q  <= req_write ? '0 : read_data;
+      end
+    end
+  end
+
+  always_comb begin
+    ctx_reg_rsp_rdata_o = rsp_rdata_q;
+    if (rsp_table_q) begin
+      ctx_reg_rsp_rdata_o = rsp_lambda_q ? {16'b0, ram_rdata[5], ram_rdata[4]} :
+          {ram_rdata[3], ram_rdata[2], ram_rdata[1], ram_rdata[0]};
+    end
+  end
+
+  assign ctx_reg_rsp_valid_o = rsp_valid_q;
+
+endmodule

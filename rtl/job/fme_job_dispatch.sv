@@ -1,0 +1,341 @@
+module fme_job_dispatch
+  import fme_pkg::*;
+  import fme_job_pkg::*;
+#(
+    parameter int CONTEXTS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic reg_job_enable_i,
+
+    // contexts
+    input  logic    [CONTEXTS-1:0]      ctx_sched_ready_i,
+    input  logic    [CONTEXTS-1:0]      ctx_sched_epoch_ok_i,
+    input  desc_t   [CONTEXTS-1:0]      ctx_sched_desc_i,
+    input  cfg_t    [CONTEXTS-1:0]      ctx_sched_cfg_i,
+    input  logic    [CONTEXTS-1:0]      ctx_sched_new_geometry_i,
+    input  qp_row_t [CONTEXTS-1:0]      ctx_sched_qp_row_i,
+    input  logic    [CONTEXTS-1:0]      cpl_sched_retire_i,
+    output logic    [CONTEXTS-1:0]      sched_ctx_check_o,
+    output logic    [CONTEXTS-1:0]      sched_ctx_fire_o,
+    output logic    [CONTEXTS-1:0][1:0] sched_ctx_inflight_o,
+    output logic    [CONTEXTS-1:0]      sched_ctx_colmv_usable_o,
+    output logic    [CONTEXTS-1:0]      sched_cpl_hold_o,
+
+    // slot table
+    input  slot_t [SLOT_COUNT-1:0] slot_cfg_i,
+    input  logic  [SLOT_COUNT-1:0] slot_busy_i,
+    input  logic  [SLOT_COUNT-1:0] slot_release_i,
+    input  logic  [SLOT_COUNT-1:0] slot_fail_i,
+    output logic                   sched_slot_alloc_o,
+    output logic  [    SLOT_W-1:0] sched_slot_alloc_slot_o,
+    output slot_t                  sched_slot_alloc_cfg_o,
+
+    // picture queues
+    input  logic              sf_job_pic_started_valid,
+    input  logic [SLOT_W-1:0] sf_job_pic_started_slot,
+    output logic              job_sf_pic_valid,
+    input  logic              job_sf_pic_ready,
+    output logic [SLOT_W-1:0] job_sf_pic_slot,
+    output logic              job_win_pic_valid,
+    input  logic              job_win_pic_ready,
+    output logic [SLOT_W-1:0] job_win_pic_slot
+);
+
+  localparam int CtxIndexW = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam int SlotCountW = $clog2(SLOT_COUNT + 1);
+  localparam int CtuRound = CTU_SIZE - 1;
+
+  // per-context picture tracking
+  logic [CONTEXTS-1:0][1:0] inflight_q;
+  logic [CONTEXTS-1:0][SLOT_W-1:0] last_slot_q;
+  logic [CONTEXTS-1:0] last_started_q;
+  logic [CONTEXTS-1:0] last_failed_q;
+  logic [CONTEXTS-1:0] dispatched_q;
+
+  // select stage
+  logic [SLOT_COUNT-1:0] slot_free;
+  logic slot_free_any;
+  logic [SLOT_W-1:0] slot_pick;
+  logic [CONTEXTS-1:0] eligible;
+  logic [CONTEXTS-1:0] candidate;
+  logic pick_valid;
+  logic [CtxIndexW-1:0] pick_ctx;
+  logic [CtxIndexW-1:0] rr_next_q;
+
+  // stage 1
+  logic s1_valid_q;
+  logic [CtxIndexW-1:0] s1_ctx_q;
+  logic [SLOT_W-1:0] s1_slot_q;
+  desc_t s1_desc_q;
+  cfg_t s1_cfg_q;
+  logic s1_first_q;
+  logic s1_prev_failed_q;
+  logic s1_dep_valid_q;
+  logic [SLOT_W-1:0] s1_dep_slot_q;
+  logic [CTU_COORD_W:0] s1_cols;
+  logic [CTU_COORD_W:0] s1_rows;
+
+  // stage 2
+  logic s2_valid_q;
+  logic [CtxIndexW-1:0] s2_ctx_q;
+  logic [SLOT_W-1:0] s2_slot_q;
+  axi_addr_t s2_out_addr_q;
+  slot_t s2_slot_cfg_q;
+  axi_addr_t s2_mfield_addr;
+  axi_addr_t s2_dec_addr;
+  axi_addr_t s2_count_2048;
+  axi_addr_t pred_dec_addr;
+  axi_addr_t pred_mfield_addr;
+
+  // The queue counts and input readies are watched by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SlotCountW-1:0] sf_fifo_count;
+  logic [SlotCountW-1:0] win_fifo_count;
+  logic sf_fifo_in_ready;
+  logic win_fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // free slots, excluding those being filled
+  always_comb begin
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      slot_free[s] = !slot_busy_i[s] && !(s1_valid_q && (s1_slot_q == SLOT_W'(s))) &&
+          !(s2_valid_q && (s2_slot_q == SLOT_W'(s)));
+    end
+    slot_free_any = |slot_free;
+    slot_pick = '0;
+    for (int s = SLOT_COUNT - 1; s >= 0; s--) begin
+      if (slot_free[s]) begin
+        slot_pick = SLOT_W'(s);
+      end
+    end
+  end
+
+  // dispatch check and round-robin pick
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      eligible[c] = reg_job_enable_i && ctx_sched_ready_i[c] && slot_free_any &&
+          ((inflight_q[c] == 2'd0) || ((inflight_q[c] == 2'd1) && last_started_q[c]));
+      candidate[c] = eligible[c] && ctx_sched_epoch_ok_i[c];
+    end
+    pick_valid = 1'b0;
+    pick_ctx   = '0;
+    for (int k = CONTEXTS - 1; k >= 0; k--) begin
+      logic [CtxIndexW:0] index;
+      index = {1'b0, rr_next_q} + (CtxIndexW + 1)'(k);
+      if (index >= (CtxIndexW + 1)'(CONTEXTS)) begin
+        index = index - (CtxIndexW + 1)'(CONTEXTS);
+      end
+      if (candidate[index[CtxIndexW-1:0]]) begin
+        pick_valid = 1'b1;
+        pick_ctx   = index[CtxIndexW-1:0];
+      end
+    end
+  end
+
+  assign sched_ctx_check_o = eligible;
+
+  always_comb begin
+    sched_ctx_fire_o = '0;
+    if (pick_valid) begin
+      sched_ctx_fire_o[pick_ctx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_next_q <= '0;
+    end else if (pick_valid) begin
+      rr_next_q <= (32'(pick_ctx) == CONTEXTS - 1) ? '0 : pick_ctx + 1'b1;
+    end
+  end
+
+  // per-context tracking
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q     <= '0;
+      last_slot_q    <= '0;
+      last_started_q <= '0;
+      last_failed_q  <= '0;
+      dispatched_q   <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        logic up;
+        logic down;
+        up   = sched_ctx_fire_o[c];
+        down = 1'b0;
+        for (int s = 0; s < SLOT_COUNT; s++) begin
+          if (slot_release_i[s] && (32'(slot_cfg_i[s].ctx) == c)) begin
+            down = 1'b1;
+          end
+          if (slot_fail_i[s] && (32'(slot_cfg_i[s].ctx) == c) && (last_slot_q[c] == SLOT_W'(s))) begin
+            last_failed_q[c] <= 1'b1;
+          end
+        end
+        if (up != down) begin
+          inflight_q[c] <= up ? inflight_q[c] + 1'b1 : inflight_q[c] - 1'b1;
+        end
+        if (sf_job_pic_started_valid && (32'(slot_cfg_i[sf_job_pic_started_slot].ctx) == c) &&
+            (last_slot_q[c] == sf_job_pic_started_slot)) begin
+          last_started_q[c] <= 1'b1;
+        end
+        if (cpl_sched_retire_i[c]) begin
+          last_failed_q[c] <= 1'b1;
+        end
+        if (up) begin
+          last_slot_q[c]    <= slot_pick;
+          last_started_q[c] <= 1'b0;
+          last_failed_q[c]  <= 1'b0;
+          dispatched_q[c]   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign sched_ctx_inflight_o = inflight_q;
+  assign sched_ctx_colmv_usable_o = dispatched_q & ~last_failed_q;
+
+  // Completions of a context wait while one of its pictures is between selection and
+  // the slot write, so the new picture's predecessor stays in the table meanwhile.
+  always_comb begin
+    sched_cpl_hold_o = sched_ctx_fire_o;
+    if (s1_valid_q) begin
+      sched_cpl_hold_o[s1_ctx_q] = 1'b1;
+    end
+    if (s2_valid_q) begin
+      sched_cpl_hold_o[s2_ctx_q] = 1'b1;
+    end
+  end
+
+  // stage 1: table row arrives, CTU grid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_ctx_q   <= '0;
+      s1_slot_q  <= '0;
+    end else begin
+      s1_valid_q <= pick_valid;
+      if (pick_valid) begin
+        s1_ctx_q  <= pick_ctx;
+        s1_slot_q <= slot_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      s1_desc_q        <= ctx_sched_desc_i[pick_ctx];
+      s1_cfg_q         <= ctx_sched_cfg_i[pick_ctx];
+      s1_first_q       <= ctx_sched_new_geometry_i[pick_ctx];
+      s1_prev_failed_q <= last_failed_q[pick_ctx];
+      s1_dep_valid_q   <= (inflight_q[pick_ctx] != 2'd0);
+      s1_dep_slot_q    <= last_slot_q[pick_ctx];
+    end
+  end
+
+  assign s1_cols = (CTU_COORD_W + 1)'((s1_cfg_q.width + PIC_DIM_W'(CtuRound)) >> CTU_COORD_W);
+  assign s1_rows = (CTU_COORD_W + 1)'((s1_cfg_q.height + PIC_DIM_W'(CtuRound)) >> CTU_COORD_W);
+
+  // stage 2: output regions and dependencies
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_ctx_q   <= '0;
+      s2_slot_q  <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_ctx_q  <= s1_ctx_q;
+        s2_slot_q <= s1_slot_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_out_addr_q               <= s1_desc_q.out_addr;
+      s2_slot_cfg_q.ctx           <= CTX_W'(s1_ctx_q);
+      s2_slot_cfg_q.poc           <= s1_desc_q.poc;
+      s2_slot_cfg_q.epoch         <= s1_desc_q.epoch;
+      s2_slot_cfg_q.qp            <= s1_desc_q.qp;
+      s2_slot_cfg_q.cfg           <= s1_cfg_q;
+      s2_slot_cfg_q.qp_row        <= ctx_sched_qp_row_i[s1_ctx_q];
+      s2_slot_cfg_q.src_addr      <= s1_desc_q.src_addr;
+      s2_slot_cfg_q.ref_luma_addr <= s1_desc_q.ref_luma_addr;
+      s2_slot_cfg_q.ref_dec_addr  <= s1_desc_q.ref_dec_addr;
+      s2_slot_cfg_q.colmv_addr    <= s1_desc_q.colmv_addr;
+      s2_slot_cfg_q.record_addr   <= s1_desc_q.out_addr;
+      s2_slot_cfg_q.mfield_addr   <= '0;
+      s2_slot_cfg_q.dec_addr      <= '0;
+      s2_slot_cfg_q.ctu_cols      <= CTU_COORD_W'(s1_cols);
+      s2_slot_cfg_q.ctu_rows      <= CTU_COORD_W'(s1_rows);
+      s2_slot_cfg_q.ctu_count     <= CTU_COUNT_W'(s1_cols * s1_rows);
+      s2_slot_cfg_q.dep_valid     <= s1_dep_valid_q;
+      s2_slot_cfg_q.dep_slot      <= s1_dep_slot_q;
+      s2_slot_cfg_q.dep_ref_dec   <= '0;
+      s2_slot_cfg_q.dep_colmv     <= 1'b0;
+      for (int r = 0; r < REF_COUNT; r++) begin
+        s2_slot_cfg_q.ref_use[r] <= s1_desc_q.ref_supplied[r] && (32'(s1_cfg_q.refs) > r) &&
+            !s1_first_q;
+      end
+      s2_slot_cfg_q.colmv_use <= s1_desc_q.colmv_supplied && !s1_first_q && !s1_prev_failed_q;
+    end
+  end
+
+  // 2560 n and 3072 n as shifts and adds
+  assign s2_count_2048 = AXI_ADDR_W'({s2_slot_cfg_q.ctu_count, 11'b0});
+  assign s2_mfield_addr = s2_out_addr_q + s2_count_2048 +
+      AXI_ADDR_W'({s2_slot_cfg_q.ctu_count, 9'b0});
+  assign s2_dec_addr = s2_out_addr_q + s2_count_2048 +
+      AXI_ADDR_W'({s2_slot_cfg_q.ctu_count, 10'b0});
+  assign pred_dec_addr = slot_cfg_i[s2_slot_cfg_q.dep_slot].dec_addr;
+  assign pred_mfield_addr = slot_cfg_i[s2_slot_cfg_q.dep_slot].mfield_addr;
+
+  always_comb begin
+    sched_slot_alloc_cfg_o = s2_slot_cfg_q;
+    sched_slot_alloc_cfg_o.mfield_addr = s2_mfield_addr;
+    sched_slot_alloc_cfg_o.dec_addr = s2_dec_addr;
+    for (int r = 0; r < REF_COUNT; r++) begin
+      sched_slot_alloc_cfg_o.dep_ref_dec[r] = s2_slot_cfg_q.dep_valid &&
+          s2_slot_cfg_q.ref_use[r] && (s2_slot_cfg_q.ref_dec_addr[r] == pred_dec_addr);
+    end
+    sched_slot_alloc_cfg_o.dep_colmv = s2_slot_cfg_q.dep_valid && s2_slot_cfg_q.colmv_use &&
+        (s2_slot_cfg_q.colmv_addr == pred_mfield_addr);
+  end
+
+  assign sched_slot_alloc_o = s2_valid_q;
+  assign sched_slot_alloc_slot_o = s2_slot_q;
+
+  // picture queues, never full because a slot is queued once
+  fme_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(SLOT_COUNT)
+  ) u_sf_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fifo_in_valid_i (s2_valid_q),
+      .fifo_in_ready_o (sf_fifo_in_ready),
+      .fifo_in_data_i  (s2_slot_q),
+      .fifo_out_valid_o(job_sf_pic_valid),
+      .fifo_out_ready_i(job_sf_pic_ready),
+      .fifo_out_data_o (job_sf_pic_slot),
+      .fifo_count_o    (sf_fifo_count)
+  );
+
+  fme_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(SLOT_COUNT)
+  ) u_win_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fifo_in_valid_i (s2_valid_q),
+      .fifo_in_ready_o (win_fifo_in_ready),
+      .fifo_in_data_i  (s2_slot_q),
+      .fifo_out_valid_o(job_win_pic_valid),
+      .fifo_out_ready_i(job_win_pic_ready),
+      .fifo_out_data_o (job_win_pic_slot),
+      .fifo_count_o    (win_fifo_count)
+  );
+
+endmodule
