@@ -67,9 +67,9 @@ Decimated plane
 
 Each CTU yields a 16x16 decimated tile
 
-``D(i, j) = (sum of S(4i + a, 4j + b) over 0 <= a, b < 4 + 8) >> 4``
+``D(i, j) = (T(i, j) + 8) >> 4``
 
-that is, the sum of the 4x4 block plus 8, shifted right by 4. The tiles of a
+where ``T(i, j)`` is the sum of ``S(4i + a, 4j + b)`` over ``0 <= a, b < 4``. The tiles of a
 picture form its decimated plane of ``Wd = W / 4`` by ``Hd = H / 4`` samples.
 Sample ``(u, v)`` of the plane is sample ``(v mod 16, u mod 16)`` of the tile
 of CTU ``(u div 16, v div 16)``.

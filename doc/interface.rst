@@ -176,8 +176,8 @@ Configuration and epochs
 Each context has three configuration banks whose roles (edit, staged, active)
 rotate. Software writes only the edit bank. A commit validates it. A valid
 edit bank becomes the staged configuration in one cycle and takes the
-context's next epoch (an 8-bit counter that starts at 0 and increments with
-every accepted commit). The bank that leaves the staged or idle role becomes
+context's next epoch. Epochs are 8-bit, the first accepted commit after
+reset takes epoch 0, and each later one takes the next value. The bank that leaves the staged or idle role becomes
 the new edit bank and is loaded with a copy of the committed bank, 52 table
 rows and the fields, so software edits on top of what it committed. Register
 writes to the context's edit bank wait (``wready`` low) until the copy ends.
@@ -234,7 +234,9 @@ Reference ``r`` is searched when it is supplied, ``r < refs``, and the picture
 is not the first of its geometry. The co-located field is used when it is
 supplied, the picture is not the first of its geometry, and the previous
 picture of the context has not ended with an error, an abort or short of its
-CTU count (it may still be in flight). A picture that uses the field of a
+CTU count (it may still be in flight). The previous picture is the last one
+dispatched, so descriptors retired without running do not count. Luma samples
+are read as their low 10 bits. A picture that uses the field of a
 predecessor that later fails ends with DEPENDENCY. The same holds for a
 picture whose searched decimated reference is the predecessor's own output.
 

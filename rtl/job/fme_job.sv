@@ -242,7 +242,6 @@ module fme_job
       .ctx_sched_cfg_i         (ctx_sched_cfg),
       .ctx_sched_new_geometry_i(ctx_sched_new_geometry),
       .ctx_sched_qp_row_i      (ctx_sched_qp_row),
-      .cpl_sched_retire_i      (cpl_ctx_retire_ready & ctx_retire_valid),
       .sched_ctx_check_o       (sched_ctx_check),
       .sched_ctx_fire_o        (sched_ctx_fire),
       .sched_ctx_inflight_o    (sched_ctx_inflight),

@@ -16,7 +16,6 @@ module fme_job_dispatch
     input  cfg_t    [CONTEXTS-1:0]      ctx_sched_cfg_i,
     input  logic    [CONTEXTS-1:0]      ctx_sched_new_geometry_i,
     input  qp_row_t [CONTEXTS-1:0]      ctx_sched_qp_row_i,
-    input  logic    [CONTEXTS-1:0]      cpl_sched_retire_i,
     output logic    [CONTEXTS-1:0]      sched_ctx_check_o,
     output logic    [CONTEXTS-1:0]      sched_ctx_fire_o,
     output logic    [CONTEXTS-1:0][1:0] sched_ctx_inflight_o,
@@ -179,9 +178,6 @@ module fme_job_dispatch
         if (sf_job_pic_started_valid && (32'(slot_cfg_i[sf_job_pic_started_slot].ctx) == c) &&
             (last_slot_q[c] == sf_job_pic_started_slot)) begin
           last_started_q[c] <= 1'b1;
-        end
-        if (cpl_sched_retire_i[c]) begin
-          last_failed_q[c] <= 1'b1;
         end
         if (up) begin
           last_slot_q[c]    <= slot_pick;

@@ -1,0 +1,88 @@
+`ifndef SYNTHESIS
+bind fme_axi_manager fme_axi_manager_checker u_fme_axi_manager_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .rd_req_valid(rd_req_valid),
+    .rd_req_ready(rd_req_ready),
+    .wr_aw_valid(wr_aw_valid),
+    .wr_aw_ready(wr_aw_ready),
+    .wr_w_valid(wr_w_valid),
+    .wr_w_ready(wr_w_ready)
+);
+
+bind fme_record_writer fme_record_writer_checker u_fme_record_writer_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dec_rw_beat_valid(dec_rw_beat_valid),
+    .dec_rw_beat_ready(dec_rw_beat_ready),
+    .dec_rw_beat(dec_rw_beat),
+    .wr_aw_valid(wr_aw_valid),
+    .wr_aw_ready(wr_aw_ready),
+    .wr_aw_id(wr_aw_id),
+    .wr_aw_addr(wr_aw_addr),
+    .wr_aw_len(wr_aw_len),
+    .wr_w_valid(wr_w_valid),
+    .wr_w_ready(wr_w_ready),
+    .wr_w_data(wr_w_data),
+    .wr_w_last(wr_w_last),
+    .wr_b_valid(wr_b_valid),
+    .rw_job_ctu_done_valid(rw_job_ctu_done_valid),
+    .notify_valid(notify_valid),
+    .notify_ready(notify_ready),
+    .notify_ctx(notify_ctx),
+    .notify_poc(notify_poc),
+    .notify_ctu(notify_ctu)
+);
+
+bind fme_source_fetch fme_source_fetch_checker #(
+    .MAX_WIDTH (MAX_WIDTH),
+    .MAX_HEIGHT(MAX_HEIGHT)
+) u_fme_source_fetch_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_sf_pic_valid(job_sf_pic_valid),
+    .job_sf_pic_ready(job_sf_pic_ready),
+    .job_sf_pic_slot(job_sf_pic_slot),
+    .sf_job_ctu_start_valid(sf_job_ctu_start_valid),
+    .sf_job_ctu_start_slot(sf_job_ctu_start_slot),
+    .sf_job_ctu_start_index(sf_job_ctu_start_index),
+    .sf_job_pic_started_valid(sf_job_pic_started_valid),
+    .sf_rd_req_valid(sf_rd_req_valid),
+    .sf_rd_req_ready(sf_rd_req_ready),
+    .sf_rd_req(sf_rd_req),
+    .sf_rd_beat_valid(sf_rd_beat_valid),
+    .sf_ana_row_valid(sf_ana_row_valid),
+    .sf_ana_row_ready(sf_ana_row_ready),
+    .sf_ana_row(sf_ana_row),
+    .sf_me_token_valid(sf_me_token_valid),
+    .sf_me_token_ready(sf_me_token_ready),
+    .sf_me_token(sf_me_token),
+    .me_sf_release(me_sf_release),
+    .pic_slot_q(pic_slot_q),
+    .pic_active_q(pic_active_q),
+    .pic_width(pic_width),
+    .job_slot_cfg(job_slot_cfg)
+);
+
+`endif
