@@ -1,0 +1,366 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import subprocess
+import sys
+import time
+import zlib
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fme_model as model
+
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+BUILDS = {"small": (1920, 1080), "large": (3840, 2160)}
+DEFAULTS = {
+    "ctx": 0, "refs": 1, "range": [64, 32], "qp": 30, "thr_h": 4, "thr_v": 1,
+    "thr_homogeneous": 65470, "thr_flat": 65523, "lambda": 0x1E0,
+    "base": "0x100000", "build": "small", "ring_size": 64, "colmv": True,
+    "first_flags": False, "check_ctus": None, "seed": 1, "chain": False, "flags_mask": 7,
+    "crafted_colmv": False, "qp_rows": {}, "malformed": [], "supply_all": False,
+}
+
+CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps"}
+
+
+def align(value, step=512):
+    return (value + step - 1) // step * step
+
+
+# clip generation
+
+def run_ffmpeg(graph, width, height, frames, scratch):
+    path = os.path.join(scratch, "clip.yuv")
+    command = ["ffmpeg", "-nostdin", "-loglevel", "error", "-y", "-f", "lavfi", "-i", graph,
+               "-frames:v", str(frames), "-pix_fmt", "yuv420p10le", "-f", "rawvideo", path]
+    subprocess.run(command, check=True)
+    data = np.fromfile(path, dtype="<u2")
+    os.remove(path)
+    frame = width * height * 3 // 2
+    if data.size < frame * frames:
+        raise RuntimeError(f"ffmpeg produced {data.size} samples, expected {frame * frames}")
+    return [data[k * frame:k * frame + width * height].reshape(height, width).astype(np.int64)
+            for k in range(frames)]
+
+
+def make_pictures(phase, scratch):
+    width, height, count = phase["width"], phase["height"], phase["pictures"]
+    source = phase["source"]
+    if "pan" in source:
+        offsets = source["pan"][:count]
+        if len(offsets) < count:
+            raise ValueError("pan list shorter than the picture count")
+        xs = [o[0] for o in offsets]
+        ys = [o[1] for o in offsets]
+        big_width = align(width + max(xs) - min(xs), 8)
+        big_height = align(height + max(ys) - min(ys), 8)
+        graph = source["lavfi"].format(w=big_width, h=big_height)
+        still = run_ffmpeg(graph, big_width, big_height, 1, scratch)[0]
+        planes = []
+        for x, y in offsets:
+            left, top = x - min(xs), y - min(ys)
+            planes.append(still[top:top + height, left:left + width].copy())
+        return planes, [tuple(o) for o in offsets]
+    graph = source["lavfi"].format(w=width, h=height)
+    return run_ffmpeg(graph, width, height, count, scratch), [None] * count
+
+
+# memory images
+
+def tiled_plane(plane, rng):
+    height, width = plane.shape
+    cols, rows = -(-width // 64), -(-height // 64)
+    tiles = rng.integers(0, 1 << 16, size=(rows * 64, cols * 64), dtype=np.uint16)
+    tiles[:height, :width] = plane
+    data = tiles.reshape(rows, 64, cols, 64).transpose(0, 2, 1, 3)
+    return data.astype("<u2").tobytes()
+
+
+def hex_line(address, chunk):
+    return f"{address:010x} {chunk[::-1].hex()}"
+
+
+def write_beats(path, beats):
+    with open(path, "w") as handle:
+        for address in sorted(beats):
+            handle.write(hex_line(address, beats[address]) + "\n")
+
+
+def add_region(beats, address, data):
+    if address % 32 or len(data) % 32:
+        raise ValueError("unaligned region")
+    for k in range(0, len(data), 32):
+        beats[address + k] = data[k:k + 32]
+
+
+# case expansion
+
+def load_case(name):
+    path = name if name.endswith(".json") else os.path.join(CASE_DIR, name + ".json")
+    with open(path) as handle:
+        case = json.load(handle)
+    case.setdefault("name", os.path.splitext(os.path.basename(path))[0])
+    for key, value in DEFAULTS.items():
+        case.setdefault(key, value)
+    phases = case.get("phases") or [{}]
+    known = set(DEFAULTS) | CASE_FIELDS
+    for fields in [case] + phases:
+        unknown = set(fields) - known
+        if unknown:
+            raise ValueError(f"{path}: unknown case fields {sorted(unknown)}")
+    expanded = []
+    for phase in phases:
+        merged = {k: v for k, v in case.items() if k != "phases"}
+        merged.update(phase)
+        expanded.append(merged)
+    return case, expanded
+
+
+def qp_list(phase):
+    qp = phase["qp"]
+    return qp if isinstance(qp, list) else [qp] * phase["pictures"]
+
+
+def build(case, phases, out_dir, check, write=True):
+    rng = np.random.default_rng(zlib.crc32(case["name"].encode()) ^ case["seed"])
+    max_width, max_height = BUILDS[case["build"]]
+    ctx = case["ctx"]
+    base = int(str(case["base"]), 0)
+    ring_base = base
+    cursor = align(ring_base + 64 * case["ring_size"])
+    memory = {}
+    host = ["read 0x000 0x464D4531 0xFFFFFFFF", f"ring {ctx} 0x{ring_base:x} {case['ring_size']}"]
+    operations = []
+    pictures = []
+    fields = {}
+    first_index = 0
+    scratch = out_dir
+    os.makedirs(scratch, exist_ok=True)
+    poc = 0
+    enabled = False
+    for number, phase in enumerate(phases):
+        planes, motion = make_pictures(phase, scratch)
+        width, height = phase["width"], phase["height"]
+        geometry = model.Geometry(width, height)
+        rx, ry = phase["range"]
+        if number > 0 and case.get("wait_between_phases", True):
+            host.append("#phase")
+        cfg = {"width": width, "height": height, "refs": phase["refs"], "range_x": rx, "range_y": ry,
+               "thr_h": phase["thr_h"], "thr_v": phase["thr_v"]}
+        host.append(f"cfg {ctx} {width} {height} {phase['refs']} {rx} {ry} {phase['thr_h']} {phase['thr_v']}")
+        operations.append({"op": "cfg", "ctx": ctx, "cfg": cfg})
+        rows = {}
+        for qp in sorted(set(qp_list(phase)) | set(phase.get("extra_qps", []))):
+            rows[qp] = tuple(phase["qp_rows"].get(str(qp),
+                             (phase["thr_homogeneous"], phase["thr_flat"], phase["lambda"])))
+        for qp, row in sorted(rows.items()):
+            host.append(f"qp {ctx} {qp} {row[0]} {row[1]} 0x{row[2]:x}")
+            operations.append({"op": "qp", "ctx": ctx, "qp": qp, "row": row})
+        host.append(f"commit {ctx}")
+        operations.append({"op": "commit", "ctx": ctx})
+        if not enabled:
+            host.append("enable")
+            enabled = True
+        if not (phase["chain"] and pictures):
+            first_index = len(pictures)
+        for k, plane in enumerate(planes):
+            src = cursor
+            luma = tiled_plane(plane, rng)
+            add_region(memory, src, luma)
+            cursor = align(cursor + len(luma))
+            out = cursor
+            cursor = align(cursor + 3584 * geometry.count)
+            entry = {"poc": poc, "src": src, "out": out, "plane": plane, "geometry": geometry,
+                     "motion": motion[k], "qp": qp_list(phase)[k], "phase": number,
+                     "bad": k in phase["malformed"]}
+            pictures.append(entry)
+            good = [p for p in pictures[first_index:-1] if not p["bad"]]
+            previous = [good[-1 - d] if len(good) > d else None for d in (0, 1)]
+            entry["reference"] = previous[0]
+            flags = 0
+            refs = [0, 0]
+            decs = [0, 0]
+            colmv = 0
+            for r in range(2):
+                if (r < phase["refs"] or phase["supply_all"]) and previous[r] is not None:
+                    flags |= 1 << r
+                    refs[r] = previous[r]["src"]
+                    decs[r] = previous[r]["out"] + 3072 * geometry.count
+            if phase["colmv"] and previous[0] is not None:
+                flags |= 4
+                colmv = previous[0]["out"] + 2560 * geometry.count
+                if phase["crafted_colmv"]:
+                    # full 16-bit range, so the saturation to 10 bits is exercised
+                    colmv = cursor
+                    raw = rng.integers(-32768, 32768, size=(geometry.count, 64, 4)).astype("<i2")
+                    small = rng.integers(-40, 40, size=raw.shape).astype("<i2")
+                    raw = np.where(rng.random(raw.shape) < 0.5, raw, small).astype("<i2")
+                    add_region(memory, colmv, raw.tobytes())
+                    fields[colmv] = [model.parse_motion_field(raw[i].tobytes()) for i in range(geometry.count)]
+                    cursor = align(cursor + raw.nbytes)
+            flags &= phase["flags_mask"]
+            if entry["bad"]:
+                # QP 52 is past the table, so the descriptor is retired as malformed
+                entry["qp"] = 52
+            if k == 0 and phase["first_flags"]:
+                # never searched, so these point at memory the testbench fills with junk
+                junk = cursor
+                cursor = align(cursor + 4 * 3584 * geometry.count)
+                flags = 7 if phase["refs"] >= 2 else 5
+                refs = [junk, junk + 3584 * geometry.count]
+                decs = [junk + 2 * 3584 * geometry.count, junk + 3 * 3584 * geometry.count]
+                colmv = junk
+            host.append(f"submit {ctx} {poc} {entry['qp']} {flags} 0x{src:x} 0x{refs[0]:x} 0x{refs[1]:x} "
+                        f"0x{decs[0]:x} 0x{decs[1]:x} 0x{colmv:x} 0x{out:x}")
+            operations.append({"op": "submit", "ctx": ctx, "poc": poc, "qp": entry["qp"], "flags": flags,
+                               "src": src, "ref": refs, "ref_dec": decs, "colmv": colmv, "out": out})
+            poc += 1
+        if number + 1 < len(phases) and case.get("wait_between_phases", True):
+            host.append(f"#waits {len(pictures)}")
+
+    if cursor > 1 << 40:
+        raise ValueError(f"memory layout ends at 0x{cursor:x}, past the 40-bit address space")
+
+    plane_map = {p["src"]: p["plane"] for p in pictures}
+    start = time.time()
+    modelled, beats, notify, completions = model.run_jobs(operations, plane_map, fields,
+                                                          max_width=max_width, max_height=max_height)
+    model_seconds = time.time() - start
+
+    # waits go in completion order, before a phase that must not race the old epoch
+    wait_lines = [f"wait {c[0]} {c[1]} {c[2]} {c[3]}" for c in completions]
+    final_host = []
+    waited = 0
+    for line in host:
+        if line.startswith("#waits"):
+            last = int(line.split()[1])
+            final_host.extend(wait_lines[waited:last])
+            waited = last
+            continue
+        if line == "#phase":
+            continue
+        final_host.append(line)
+    final_host.extend(wait_lines[waited:])
+    commits = sum(1 for op in operations if op["op"] == "commit")
+    total_ctus = sum(p.geometry.count for p in modelled)
+    final_host.append(f"read 0x050 {total_ctus} 0xFFFFFFFF")
+    final_host.append(f"read 0x044 {len(beats)} 0xFFFFFFFF")
+    final_host.append(f"read 0x{0x1034 + 0x400 * ctx:x} 0x{(commits - 1) | 1 << 17:x} 0x3FFFF")
+    final_host.append("read 0x014 0x0 0x3")
+    final_host.append("end")
+
+    # displacement share
+    textured = true_motion = 0
+    by_poc = {p.poc: p for p in modelled}
+    for entry in pictures:
+        picture = by_poc.get(entry["poc"])
+        reference = entry["reference"]
+        if picture is None or not picture.ref_use[0] or entry["motion"] is None:
+            continue
+        shift = (entry["motion"][0] - reference["motion"][0], entry["motion"][1] - reference["motion"][1])
+        for ctu in picture.results:
+            for b in range(64):
+                if not ctu.inside_block[b]:
+                    continue
+                node = 21 + model.interleave(b % 8, b // 8)
+                if ctu.spatial[node] != model.TEXTURED:
+                    continue
+                textured += 1
+                true_motion += ctu.field[0][b] == shift
+
+    info = {
+        "case": case["name"],
+        "ctus": sum(p.geometry.count for p in modelled),
+        "pictures": len(pictures),
+        "width": phases[0]["width"],
+        "height": phases[0]["height"],
+        "contexts": 1,
+        "textured_blocks": textured,
+        "true_motion_blocks": true_motion,
+        "true_motion_share": f"{true_motion / textured:.4f}" if textured else "n/a",
+        "record_beats": sum(len(c.record) for p in modelled for c in p.results),
+        "leaves_64": leaf_count(modelled, 64),
+        "leaves_32": leaf_count(modelled, 32),
+        "leaves_16": leaf_count(modelled, 16),
+        "leaves_8": leaf_count(modelled, 8),
+        "leaves_homogeneous": sum(c.homogeneous[info[3]] for p in modelled for c in p.results
+                                  for info in c.leaf_info),
+        "leaves_multi_type": sum(bin(info[4]).count("1") > 1 for p in modelled for c in p.results
+                                 for info in c.leaf_info),
+        "leaves_skip": sum(c.temporal[info[3]][1] for p in modelled for c in p.results for info in c.leaf_info),
+        "leaves_early": sum(c.temporal[info[3]][2] for p in modelled for c in p.results for info in c.leaf_info),
+        "leaves_ref1": sum(any(u[0] == 1 for u in info[5]) for p in modelled for c in p.results
+                           for info in c.leaf_info),
+        "searched_pictures": sum(1 for p in modelled if any(p.ref_use)),
+        "memory_beats": len(memory),
+        "expected_beats": len(beats),
+    }
+
+    search = []
+    for picture in modelled:
+        for ctu in picture.results:
+            for r in range(2):
+                if ctu.searched[r]:
+                    points = " ".join(f"{p[0]} {p[1]}" for p in ctu.predictors[r])
+                    search.append(f"{picture.poc} {ctu.index} {r} {ctu.anchor[r][0]} {ctu.anchor[r][1]} "
+                                  f"{ctu.coarse[r][0]} {ctu.coarse[r][1]} {len(ctu.predictors[r])} {points}")
+
+    if write:
+        write_files(out_dir, memory, beats, final_host, notify, info)
+        with open(os.path.join(out_dir, "search.txt"), "w") as handle:
+            handle.write("".join(line + "\n" for line in search))
+
+    print(f"{case['name']}: {info['pictures']} pictures, {info['ctus']} CTUs, "
+          f"model {model_seconds:.2f} s, true motion {info['true_motion_share']}")
+
+    if check:
+        start = time.time()
+        total = 0
+        failures = []
+        for picture in modelled:
+            checked, errors = model.check_picture(picture, case["check_ctus"])
+            total += checked
+            failures.extend(errors)
+        print(f"{case['name']}: brute-force check of {total} partition results, "
+              f"{len(failures)} mismatches, {time.time() - start:.1f} s")
+        for line in failures[:20]:
+            print("  " + line)
+        if failures or total == 0 and any(any(p.ref_use) for p in modelled):
+            return 1
+    return 0
+
+
+def leaf_count(modelled, size):
+    return sum(info[0] == size for p in modelled for c in p.results for info in c.leaf_info)
+
+
+def write_files(out_dir, memory, beats, final_host, notify, info):
+    os.makedirs(out_dir, exist_ok=True)
+    write_beats(os.path.join(out_dir, "memory.hex"), memory)
+    write_beats(os.path.join(out_dir, "expected.hex"), beats)
+    with open(os.path.join(out_dir, "host.txt"), "w") as handle:
+        handle.write("\n".join(final_host) + "\n")
+    with open(os.path.join(out_dir, "notify.txt"), "w") as handle:
+        for ctx_id, poc_value, index in notify:
+            handle.write(f"{ctx_id} {poc_value} {index}\n")
+    with open(os.path.join(out_dir, "info.txt"), "w") as handle:
+        for key, value in info.items():
+            handle.write(f"{key}={value}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case", help="case name in dv/tests/cases or a path to a case file")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--check", action="store_true", help="run the brute-force search checker")
+    parser.add_argument("--model-only", action="store_true", help="run the model and print a summary")
+    args = parser.parse_args()
+    case, phases = load_case(args.case)
+    os.makedirs(args.out, exist_ok=True)
+    sys.exit(build(case, phases, args.out, args.check, write=not args.model_only))
+
+
+if __name__ == "__main__":
+    main()

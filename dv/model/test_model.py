@@ -1,0 +1,284 @@
+import os
+import sys
+from types import SimpleNamespace
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fme_model as model
+
+
+def mode_of(gx, gy):
+    modes, magnitude = model.gradient_modes(np.array([gx]), np.array([gy]))
+    return int(modes[0])
+
+
+# gradient binning
+
+BINNING = [
+    (0, 40, 10),
+    (0, -40, 10),
+    (40, 0, 26),
+    (-40, 0, 26),
+    (40, 40, 2),
+    (-40, 40, 18),
+    (40, -40, 18),
+    (1, 32, 10),
+    (2, 32, 9),
+    (1, -32, 11),
+    (32, 1, 26),
+    (-32, 1, 25),
+    (32, 2, 27),
+]
+
+
+def test_binning():
+    for gx, gy, mode in BINNING:
+        assert mode_of(gx, gy) == mode, (gx, gy)
+
+
+def test_sobel_replicates_ctu_border():
+    source = np.zeros((64, 64), dtype=np.int64)
+    source[:, 32:] = 100
+    gx, gy = model.sobel(source)
+    assert gx[0, 31] == 400 and gx[63, 32] == 400
+    assert gy.max() == 0 and gy.min() == 0
+    assert gx[10, 0] == 0 and gx[10, 63] == 0
+
+
+def test_histogram_of_vertical_edge():
+    source = np.zeros((64, 64), dtype=np.int64)
+    source[:, 32:] = 100
+    hist = model.histograms(source)
+    assert hist[0][26] == 2 * 64 * 400
+    assert hist[0].sum() == hist[0][26]
+    assert hist[1][26] == 32 * 400 and hist[2][26] == 32 * 400
+    assert hist[5].sum() == 0
+
+
+# intra shortlist
+
+def hist_with(values):
+    hist = np.zeros(35, dtype=np.int64)
+    for mode, value in values.items():
+        hist[mode] = value
+    return hist
+
+
+def test_shortlist_directional_wraps_at_mode_2():
+    hist = hist_with({2: 10, 34: 5, 3: 5})
+    assert model.intra_shortlist(hist, model.TEXTURED) == (2, 34, 3, 0)
+
+
+def test_shortlist_directional_wraps_at_mode_34():
+    hist = hist_with({34: 10, 2: 6, 20: 12})
+    assert model.intra_shortlist(hist, model.TEXTURED) == (0, 1, 20, 34)
+    hist = hist_with({34: 10, 2: 6, 20: 16})
+    assert model.intra_shortlist(hist, model.TEXTURED) == (20, 19, 21, 0)
+    hist = hist_with({34: 10, 2: 6, 33: 1, 20: 9})
+    assert model.intra_shortlist(hist, model.TEXTURED) == (34, 33, 2, 0)
+
+
+def test_shortlist_ties_go_to_lower_mode():
+    hist = hist_with({7: 10, 5: 10, 20: 9, 10: 9, 30: 9})
+    assert model.intra_shortlist(hist, model.TEXTURED) == (0, 1, 5, 7)
+    hist = hist_with({2: 10, 20: 9, 10: 9, 30: 9})
+    assert model.intra_shortlist(hist, model.TEXTURED) == (0, 1, 2, 10)
+
+
+def test_shortlist_defaults():
+    assert model.intra_shortlist(hist_with({}), model.TEXTURED) == (0, 1, 10, 26)
+    busy = hist_with({5: 100})
+    assert model.intra_shortlist(busy, model.FLAT) == (0, 1, 10, 26)
+    assert model.intra_shortlist(busy, model.HOMOGENEOUS) == (0, 1, 10, 26)
+
+
+# spatial classes
+
+def test_spatial_class_at_equality():
+    source = np.zeros((64, 64), dtype=np.int64)
+    source[0:4, 0:8] = 1
+    # node 21 has S = 32, Q = 32, so A = 32^2 * 65536 = 32768 * 8^2 * 32 = B(32768)
+    assert model.spatial_classes(source, 0, 32768)[21] == model.FLAT
+    assert model.spatial_classes(source, 32768, 32769)[21] == model.HOMOGENEOUS
+    assert model.spatial_classes(source, 32769, 32770)[21] == model.TEXTURED
+
+
+def test_zero_node_is_flat_and_flat_test_comes_first():
+    source = np.zeros((64, 64), dtype=np.int64)
+    assert set(model.spatial_classes(source, 65535, 65535)) == {model.FLAT}
+    source[0:4, 0:8] = 1
+    assert model.spatial_classes(source, 40000, 32768)[21] == model.FLAT
+
+
+# tie-break
+
+def test_tie_rank_order():
+    positions = np.array([(1, 0), (0, 1), (-1, 0), (0, -1), (2, 1), (0, 0)])
+    rank = model.tie_rank(positions, (0, 0))
+    order = [tuple(positions[i]) for i in np.argsort(rank)]
+    assert order == [(0, 0), (0, -1), (-1, 0), (1, 0), (0, 1), (2, 1)]
+    rank = model.tie_rank(positions, (2, 1))
+    assert tuple(positions[int(np.argmin(rank))]) == (2, 1)
+
+
+def test_tie_break_prefers_smaller_norm_then_vy_then_vx():
+    positions = np.array([(3, 0), (1, 2), (2, -1), (2, 1)])
+    rank = model.tie_rank(positions, (2, 0))
+    order = [tuple(positions[i]) for i in np.argsort(rank)]
+    assert order == [(2, -1), (3, 0), (2, 1), (1, 2)]
+
+
+def test_coarse_search_on_flat_plane_picks_anchor():
+    tile = np.full((16, 16), 5, dtype=np.int64)
+    reference = model.Reference(np.full((128, 128), 80), np.full((32, 32), 5))
+    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 8, 4, (9, -7)) == (2, -2)
+    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 8, 4, (0, 0)) == (0, 0)
+    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 1, 1, (-40, 40)) == (-1, 1)
+
+
+# predictors
+
+def fake_ctu(marker):
+    vectors = [(marker, 100 + z) for z in range(64)]
+    return SimpleNamespace(vectors=[[(0, 0)] * 105 + vectors, [(0, 0)] * 169])
+
+
+def test_predictor_order():
+    left, above, above_left, above_right = (fake_ctu(k) for k in (1, 2, 3, 4))
+    a1 = model.spatial_predictor((left, above, above_left, above_right), 0, 64, 56)
+    assert a1 == (1, 100 + model.interleave(7, 6))
+    b0 = model.spatial_predictor((None, above, above_left, above_right), 0, 64, 64)
+    assert b0 == (4, 100 + model.interleave(0, 7))
+    b1 = model.spatial_predictor((None, above, None, None), 0, 24, 64)
+    assert b1 == (2, 100 + model.interleave(2, 7))
+    assert model.spatial_predictor((None, None, None, None), 0, 64, 64) == (0, 0)
+    assert model.spatial_predictor((left, above, above_left, above_right), 1, 64, 64) == (0, 0)
+
+
+def test_neighbours_at_picture_edges():
+    geometry = model.Geometry(200, 192)
+    results = {k: k for k in range(geometry.count)}
+    assert model.neighbour_ctus(results, geometry, 0) == (None, None, None, None)
+    assert model.neighbour_ctus(results, geometry, 5) == (4, 1, 0, 2)
+    # last column is 8 wide, so it has no above-right and the column before has none either
+    assert model.neighbour_ctus(results, geometry, 7) == (6, 3, 2, None)
+    assert model.neighbour_ctus(results, geometry, 6) == (5, 2, 1, 3)
+
+
+# partial CTU
+
+def flat_job(width, height, plane):
+    cfg = {"width": width, "height": height, "refs": 1, "range_x": 8, "range_y": 8, "thr_h": 4, "thr_v": 1}
+    job = {"cfg": cfg, "source": plane, "ctx": 2, "poc": 7, "epoch": 3, "qp": 30,
+           "qp_row": (65470, 65523, 480), "ref_use": [0, 0], "colmv_use": False}
+    return model.run_picture(job, [None, None], None)
+
+
+def test_56_row_ctu_source_and_tile():
+    plane = np.tile(np.arange(120)[:, None], (1, 64))
+    picture = flat_job(64, 120, plane)
+    ctu = picture.results[1]
+    assert (ctu.cx, ctu.cy, ctu.w, ctu.h) == (0, 1, 64, 56)
+    source = model.clamped_source(plane, 0, 64)
+    assert source[55, 0] == 119 and source[63, 5] == 119
+    assert ctu.tile[0, 0] == 66 and ctu.tile[13, 3] == 118 and ctu.tile[15, 15] == 119
+
+
+def test_56_row_ctu_quadtree():
+    plane = np.full((120, 64), 300)
+    picture = flat_job(64, 120, plane)
+    leaves = picture.results[1].leaves
+    assert len(leaves) == 14
+    assert leaves[:2] == [(32, 0, 0), (32, 32, 0)]
+    assert leaves[2:8] == [(16, 0, 32), (16, 16, 32), (8, 0, 48), (8, 8, 48), (8, 16, 48), (8, 24, 48)]
+    assert picture.results[0].leaves == [(64, 0, 0)]
+    header = picture.results[1].record[0]
+    assert header & 0xFF == 2 and (header >> 8) & 0xFF == 3 and (header >> 24) & 0xFF == 14
+    assert (header >> 64) & 0x7FF == 1 and (header >> 88) & 0x3F == 1
+    assert (header >> 168) & 3 == model.FLAT
+
+
+def test_leaf_beat_of_flat_leaf_without_inter():
+    plane = np.full((64, 64), 300)
+    picture = flat_job(64, 64, plane)
+    beat = picture.results[0].record[1]
+    assert beat == (3 << 6) | (model.FLAT << 8) | (1 << 22) | (10 << 28) | (26 << 34)
+
+
+# cost pieces
+
+def test_bitlen():
+    assert [model.bitlen(k) for k in (0, 1, 2, 3, 4, 131)] == [0, 1, 2, 2, 3, 8]
+
+
+def test_motion_field_saturation():
+    raw = np.zeros((64, 4), dtype="<i2")
+    raw[0] = (-32768, 32767, 511, -513)
+    field = model.parse_motion_field(raw.tobytes())
+    assert field[0][0] == (-512, 511)
+    assert field[1][0] == (511, -512)
+
+
+def test_z_order_numbering():
+    assert model.node_number(32, 32, 0) == 2
+    assert model.node_number(16, 16, 32) == 5 + 9
+    assert model.node_parts(8, 56, 56) == [168]
+    assert model.node_parts(32, 0, 32) == [15, 16, 17, 18, 19]
+    assert model.PARTS[16] == (0, 32, 32, 16)
+
+
+# temporal classes
+
+def temporal_ctu(blocks, col=None):
+    field = [[(0, 0)] * 64, [(0, 0)] * 64]
+    for b, v in blocks.items():
+        field[0][b] = v
+    vectors = [[(0, 0)] * 169, [(0, 0)] * 169]
+    for b in range(64):
+        vectors[0][105 + model.interleave(b % 8, b // 8)] = field[0][b]
+    ctu = SimpleNamespace(x0=0, y0=0, cx=0, cy=0, searched=[1, 0], field=field, vectors=vectors,
+                          neighbours=(None, None, None, None))
+    picture = SimpleNamespace(geometry=model.Geometry(64, 64), thr_h=4, thr_v=1)
+    return picture, ctu
+
+
+def test_temporal_deviation_threshold():
+    # node 5 is the 16x16 node at (0, 0), blocks 0, 1, 8 and 9
+    picture, ctu = temporal_ctu({9: (1, 0)})
+    ctu.vectors[0][25] = (0, 0)
+    model.temporal(picture, ctu, None)
+    assert ctu.temporal[5] == (1, 0, 1)
+    picture, ctu = temporal_ctu({9: (4, 0)})
+    ctu.vectors[0][25] = (0, 0)
+    model.temporal(picture, ctu, None)
+    assert ctu.temporal[5] == (0, 0, 0)
+    assert ctu.temporal[21 + model.interleave(1, 1)] == (1, 0, 0)
+
+
+def test_temporal_neighbours_inside_ctu():
+    # 8x8 node of block 9 has A1 = block 8 and B1 = block 1
+    picture, ctu = temporal_ctu({9: (4, 0), 8: (4, 0), 1: (5, 0)})
+    model.temporal(picture, ctu, None)
+    assert ctu.temporal[21 + model.interleave(1, 1)] == (1, 1, 1)
+    picture, ctu = temporal_ctu({9: (4, 0), 8: (6, 0), 1: (5, 0)})
+    model.temporal(picture, ctu, None)
+    assert ctu.temporal[21 + model.interleave(1, 1)] == (1, 0, 0)
+    # without neighbours the corner block is never a skip candidate but may terminate early
+    assert ctu.temporal[21] == (1, 0, 1)
+    col = [[(0, 0)] * 64, [(9, 9)] * 64]
+    model.temporal(picture, ctu, col)
+    assert ctu.temporal[21] == (1, 1, 1)
+
+
+if __name__ == "__main__":
+    failed = 0
+    names = [name for name in dir() if name.startswith("test_")]
+    for name in names:
+        try:
+            globals()[name]()
+        except Exception as error:
+            failed += 1
+            print(f"FAIL {name}: {error!r}")
+    print(f"{len(names) - failed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
