@@ -1,0 +1,121 @@
+# Run from the repository root: make -f dv/unit/decision/Makefile [test|lint|elab|mutants]
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+MAKEFLAGS += --no-builtin-rules --no-print-directory
+
+include tools/tools.mk
+
+UNIT_DIR  := dv/unit/decision
+BUILD_DIR ?= build/decision
+TB_LIST   := $(UNIT_DIR)/fme_decision_tb.f
+TB_TOP    := fme_decision_tb
+LINT_LIST := $(UNIT_DIR)/lint.f
+LINT_TOPS := fme_temporal fme_decision
+ELAB_LIST := $(UNIT_DIR)/elab.f
+MUTANTS   := $(UNIT_DIR)/mutants.tsv
+
+SEEDS         ?= 1 2 3 4 5 6
+PICTURES      ?= 12
+MUTANT_SEED   ?= 1
+MUTANT_PICTURES ?= 8
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+.PHONY: all test test-compiled coverage lint elab mutants clean
+
+all: lint elab test test-compiled
+
+# one simulation a seed, passing only on the testbench's own PASS line
+test: | $(BUILD_DIR)
+	@failed=0; \
+	for seed in $(SEEDS); do \
+	  log=$(BUILD_DIR)/seed_$$seed.log; \
+	  if $(call SIM_RUN,$(TB_LIST),$(TB_TOP),$$seed,+pictures=$(PICTURES)) >$$log 2>&1 && \
+	     grep -q '^PASS' $$log; then \
+	    echo "decision seed $$seed: pass ($$(grep -m1 'CTUs,' $$log | sed 's/^testbench: //'))"; \
+	  else \
+	    echo "decision seed $$seed: FAIL, see $$log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# the same seeds on the compiled simulation
+COMPILED_DIR := $(BUILD_DIR)/compiled
+COMPILED_BIN := $(call SIM_VERILATE_BIN,$(TB_TOP),$(COMPILED_DIR))
+
+test-compiled: | $(BUILD_DIR)
+	@mkdir -p $(COMPILED_DIR)
+	$(call SIM_VERILATE,$(TB_LIST),$(TB_TOP),$(COMPILED_DIR)) >$(COMPILED_DIR)/build.log 2>&1
+	@failed=0; \
+	for seed in $(SEEDS); do \
+	  log=$(COMPILED_DIR)/seed_$$seed.log; \
+	  if $(COMPILED_BIN) +verilator+seed+$$seed +pictures=$(PICTURES) >$$log 2>&1 && \
+	     grep -q '^PASS' $$log; then \
+	    echo "decision compiled seed $$seed: pass"; \
+	  else \
+	    echo "decision compiled seed $$seed: FAIL, see $$log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# Line coverage comes from Verilator itself, because the simulator's compiled build
+# writes coverage files without counts.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage: | $(BUILD_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	$(VERILATOR) $(SIM_VERILATE_FLAGS) --coverage-line --Mdir $(COVERAGE_DIR) -f $(TB_LIST) \
+	  --top-module $(TB_TOP) >$(COVERAGE_DIR)/build.log 2>&1
+	@for seed in $(SEEDS); do \
+	  $(COVERAGE_DIR)/V$(TB_TOP) +verilator+seed+$$seed +pictures=$(PICTURES) \
+	    +verilator+coverage+file+$(COVERAGE_DIR)/seed_$$seed.dat >$(COVERAGE_DIR)/seed_$$seed.log 2>&1; \
+	  grep -q '^PASS' $(COVERAGE_DIR)/seed_$$seed.log; \
+	done
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotate --annotate-min 1 \
+	  $(SEEDS:%=$(COVERAGE_DIR)/seed_%.dat) | tee $(COVERAGE_DIR)/summary.txt
+
+lint: | $(BUILD_DIR)
+	@for top in $(LINT_TOPS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR) --lint-only -Wall $(UNIT_DIR)/lint.vlt -f $(LINT_LIST) --top-module $$top \
+	    2>&1 | tee $(BUILD_DIR)/lint-verilator-$$top.log; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) --quiet -f $(LINT_LIST) --top $$top 2>&1 | tee $(BUILD_DIR)/lint-slang-$$top.log; \
+	done
+
+# synthesis lint, chip rules and no latches
+elab: | $(BUILD_DIR)
+	@for top in $(LINT_TOPS); do \
+	  echo "elab: $$top"; \
+	  $(call SYN_LINT,$(ELAB_LIST),$$top) 2>&1 | tee $(BUILD_DIR)/elab-$$top.log; \
+	done
+
+# Every row of the table is a deliberate test bug, applied to a copy of one file.
+# A mutant counts as killed only when the simulation fails; a build error is not a kill.
+mutants: | $(BUILD_DIR)
+	@survived=0; broken=0; \
+	while IFS=$$'\t' read -r id file original replacement; do \
+	  case "$$id" in ''|'#'*) continue ;; esac; \
+	  dir=$(BUILD_DIR)/mutants/$$id; mkdir -p $$dir; \
+	  cp $$file $$dir/; \
+	  python3 -c 'import sys; p, a, b = sys.argv[1:]; s = open(p).read(); \
+	    sys.exit(2) if s.count(a) != 1 else open(p, "w").write(s.replace(a, b))' \
+	    $$dir/$$(basename $$file) "$$original" "$$replacement" || { echo "mutant $$id: text not found"; broken=1; continue; }; \
+	  sed "s|^$$file\$$|$$dir/$$(basename $$file)|" $(TB_LIST) >$$dir/tb.f; \
+	  if $(call SIM_RUN,$$dir/tb.f,$(TB_TOP),$(MUTANT_SEED),+pictures=$(MUTANT_PICTURES)) >$$dir/sim.log 2>&1; then \
+	    echo "mutant $$id: SURVIVED"; survived=1; \
+	  elif grep -q -e 'FAIL' -e 'Assertion failed' -e 'rror' $$dir/sim.log && \
+	       ! grep -q -i -e 'syntax error' -e 'compile' $$dir/sim.log; then \
+	    echo "mutant $$id: killed"; \
+	  else \
+	    echo "mutant $$id: no verdict, see $$dir/sim.log"; broken=1; \
+	  fi; \
+	done <$(MUTANTS); \
+	exit $$((survived | broken))
+
+$(BUILD_DIR):
+	mkdir -p $@
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,107 @@
+`ifndef SYNTHESIS
+module fme_temporal_checker
+  import fme_pkg::*;
+  import fme_decision_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           me_tc_result_valid,
+    input logic           me_tc_result_ready,
+    input motion_result_t me_tc_result,
+    input logic           tc_dec_result_valid,
+    input logic           tc_dec_result_ready,
+    input classified_t    tc_dec_result
+);
+
+  logic              checker_in_fire;
+  logic              checker_out_fire;
+  logic        [3:0] checker_controls;
+  logic              checker_flags_ok;
+  int unsigned       checker_count_q;
+
+  assign checker_in_fire = me_tc_result_valid && me_tc_result_ready;
+  assign checker_out_fire = tc_dec_result_valid && tc_dec_result_ready;
+  assign checker_controls = {
+    me_tc_result_valid, me_tc_result_ready, tc_dec_result_valid, tc_dec_result_ready
+  };
+
+  // results held in_picture the classifier
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checker_count_q <= 0;
+    end else begin
+      checker_count_q <= checker_count_q + 32'(checker_in_fire) - 32'(checker_out_fire);
+    end
+  end
+
+  // flags of an outgoing result
+  always_comb begin
+    temporal_class_t flags;
+    logic            in_picture;
+    checker_flags_ok = 1'b1;
+    for (int node = 0; node < NODE_COUNT; node++) begin
+      flags = tc_dec_result.temporal[node];
+      in_picture = node_inside(node_t'(node), tc_dec_result.motion.tag.width_in,
+                               tc_dec_result.motion.tag.height_in);
+      if ((!in_picture || !tc_dec_result.motion.searched[0]) && flags != '0) begin
+        checker_flags_ok = 1'b0;
+      end
+      if ((flags.skip_candidate || flags.early_termination) && !flags.homogeneous) begin
+        checker_flags_ok = 1'b0;
+      end
+      if (node >= NODE_BASE_8 && in_picture && tc_dec_result.motion.searched[0] &&
+          !flags.homogeneous) begin
+        checker_flags_ok = 1'b0;
+      end
+    end
+  end
+
+  // The lint tool takes the reset in disable iff for a synchronous use of an asynchronous
+  // reset. The warning is waived here because checkers are never synthesized.
+  // verilator lint_off SYNCASYNCNET
+
+  default clocking checker_clock @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); temporal_controls_known_a :
+  assert property (!$isunknown(checker_controls))
+  else $error("temporal: unknown handshake");
+
+  temporal_in_held_a :
+  assert property (me_tc_result_valid && !me_tc_result_ready |=> me_tc_result_valid && $stable(
+      me_tc_result
+  ))
+  else $error("temporal: motion result dropped or changed while stalled");
+
+  temporal_out_held_a :
+  assert property (tc_dec_result_valid && !tc_dec_result_ready |=> tc_dec_result_valid && $stable(
+      tc_dec_result
+  ))
+  else $error("temporal: classified result dropped or changed while stalled");
+
+  temporal_occupancy_a :
+  assert property (checker_count_q <= 2 && (tc_dec_result_valid -> checker_count_q != 0))
+  else $error("temporal: %0d results held", checker_count_q);
+
+  temporal_flags_a :
+  assert property (tc_dec_result_valid |-> checker_flags_ok)
+  else $error("temporal: flags of CTU %0d break the class rules", tc_dec_result.motion.tag.index);
+
+  temporal_full_c :
+  cover property (!me_tc_result_ready);
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind fme_temporal fme_temporal_checker u_fme_temporal_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .me_tc_result_valid(me_tc_result_valid),
+    .me_tc_result_ready(me_tc_result_ready),
+    .me_tc_result(me_tc_result),
+    .tc_dec_result_valid(tc_dec_result_valid),
+    .tc_dec_result_ready(tc_dec_result_ready),
+    .tc_dec_result(tc_dec_result)
+);
+`endif

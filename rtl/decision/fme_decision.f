@@ -1,0 +1,6 @@
+rtl/decision/fme_decision_pkg.sv
+rtl/decision/fme_temporal.sv
+rtl/decision/fme_decision_cost.sv
+rtl/decision/fme_decision_tree.sv
+rtl/decision/fme_decision_emit.sv
+rtl/decision/fme_decision.sv
