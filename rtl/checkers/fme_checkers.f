@@ -1,5 +1,20 @@
+rtl/checkers/fme_analysis_checker.sv
+rtl/checkers/fme_axi_manager_checker.sv
+rtl/checkers/fme_decision_checker.sv
+rtl/checkers/fme_direction_checker.sv
 rtl/checkers/fme_fifo_checker.sv
-rtl/checkers/fme_skid_checker.sv
-rtl/checkers/fme_ram_sp_checker.sv
+rtl/checkers/fme_job_checker.sv
+rtl/checkers/fme_motion_checker.sv
 rtl/checkers/fme_ram_1r1w_checker.sv
+rtl/checkers/fme_ram_sp_checker.sv
+rtl/checkers/fme_record_writer_checker.sv
+rtl/checkers/fme_regfile_checker.sv
+rtl/checkers/fme_skid_checker.sv
+rtl/checkers/fme_source_fetch_checker.sv
+rtl/checkers/fme_spatial_checker.sv
+rtl/checkers/fme_temporal_checker.sv
+rtl/checkers/fme_window_checker.sv
 rtl/checkers/fme_common_binds.sv
+rtl/checkers/fme_datapath_binds.sv
+rtl/checkers/fme_job_binds.sv
+rtl/checkers/fme_motion_binds.sv

@@ -4,19 +4,20 @@ module fme_reset_sync (
     output logic rst_n_o
 );
 
-  localparam int Stages = 2;
-
-  logic [Stages-1:0] reset_sync_q;
+  logic reset_first_q;
+  logic reset_last_q;
 
   // asserted at once, released through both stages
   always_ff @(posedge clk or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      reset_sync_q <= '0;
+      reset_first_q <= 1'b0;
+      reset_last_q  <= 1'b0;
     end else begin
-      reset_sync_q <= {reset_sync_q[Stages-2:0], 1'b1};
+      reset_first_q <= 1'b1;
+      reset_last_q  <= reset_first_q;
     end
   end
 
-  assign rst_n_o = reset_sync_q[Stages-1];
+  assign rst_n_o = reset_last_q;
 
 endmodule
