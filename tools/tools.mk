@@ -37,10 +37,24 @@ SYN_LINT        = $(GATESYN) lint --top $(2) $(SYN_LINT_FLAGS) $(addprefix -f ,$
 # synthesis
 # SYN_LIBS is set by the flow settings, with the macro libraries last.
 # $(call SYN,<file lists>,<top>,<sdc>,<netlist>,<stages folder>,<extra options>)
-SYN_LIBS  ?=
-SYN_FLAGS ?= --threads $(TOOL_THREADS) --same-polarity
-SYN        = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYN_LIBS)) --sdc $(3) -o $(4) \
-             --stages $(5) $(SYN_FLAGS) $(6) $(addprefix -f ,$(1))
+SYN_LIBS     ?=
+SYN_DONT_USE ?=
+SYN_FLAGS    ?= --threads $(TOOL_THREADS) --same-polarity
+SYN           = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYN_LIBS)) --sdc $(3) -o $(4) \
+                --stages $(5) $(SYN_FLAGS) $(foreach cells,$(SYN_DONT_USE),--dont-use '$(cells)') $(6) \
+                $(addprefix -f ,$(1))
+
+# extra options of SYN
+# $(call SYN_BLACKBOX,<modules>)  boxes are written without parameters, as static timers need
+# $(call SYN_STAT,<cell usage file>)
+# $(call SYN_MEM_LIMIT,<bits>)  the largest array built from registers, tool default when empty
+SYN_BLACKBOX  = $(if $(1),--boxes-by-parameters) $(addprefix --blackbox ,$(1))
+SYN_STAT      = --stat $(1)
+SYN_MEM_LIMIT = $(if $(1),--mem-max-bits $(1))
+
+# summary of a synthesis log: cells, area and setup slack
+# $(call SYN_SUMMARY,<log>)
+SYN_SUMMARY = grep -E 'FLOW-04[0-2]' $(1)
 
 # reference for the equivalence check
 # $(call EQ_REF,<file lists>,<top>,<reference netlist>,<extra options>)
