@@ -78,3 +78,43 @@ test:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# synthesis of one unit, then its worst paths in the static timer
+# The timer reads the netlist because the synthesis timer refuses netlists that
+# hold black boxes.
+# make synth-unit TOP=fme_job UNIT_FILES='rtl/fme_pkg.sv rtl/job/fme_job_pkg.sv rtl/common/*.sv rtl/job/*.sv'
+# Checkers never go into UNIT_FILES. UNIT_BLACKBOXES keeps modules such as the RAM
+# wrappers as empty instances, and UNIT_MEM_MAX_BITS raises the size of the largest
+# array that is built from registers.
+ASAP7_LIB_DIR     ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS          = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+                       AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                       OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                       SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_DONT_USE      = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC           ?= syn/fme.sdc
+TOP               ?=
+UNIT_FILES        ?=
+UNIT_BLACKBOXES   ?=
+UNIT_MEM_MAX_BITS ?=
+STA               ?= sta
+
+unit_dir   = $(BUILD_DIR)/syn/$(TOP)
+first_only = $(if $(1),$(firstword $(1)) $(call first_only,$(filter-out $(firstword $(1)),$(1))))
+unit_files = $(call first_only,$(wildcard $(UNIT_FILES)))
+
+.PHONY: synth-unit
+
+synth-unit:
+	@test -n "$(TOP)" -a -n "$(unit_files)" || { echo "synth-unit needs TOP and UNIT_FILES"; exit 1; }
+	mkdir -p $(unit_dir)
+	printf '%s\n' $(unit_files) > $(unit_dir)/files.f
+	$(call SYN,$(unit_dir)/files.f,$(TOP),$(SYN_SDC),$(unit_dir)/$(TOP).v,$(unit_dir)/stages, \
+	  $(call SYN_BLACKBOX,$(UNIT_BLACKBOXES)) $(call SYN_MEM_LIMIT,$(UNIT_MEM_MAX_BITS)) \
+	  $(call SYN_STAT,$(unit_dir)/cells.txt)) \
+	  > $(unit_dir)/synth.log 2>&1 || { tail -n 20 $(unit_dir)/synth.log; exit 1; }
+	UNIT_LIBS='$(SYN_LIBS)' UNIT_NETLIST=$(unit_dir)/$(TOP).v UNIT_TOP=$(TOP) UNIT_SDC=$(SYN_SDC) \
+	  $(STA) -no_init -exit syn/unit_path.tcl > $(unit_dir)/path.log 2>&1
+	@echo "$(TOP):"
+	@$(call SYN_SUMMARY,$(unit_dir)/synth.log)
+	@grep -E '^(Startpoint|Endpoint)|slack|^worst' $(unit_dir)/path.log
