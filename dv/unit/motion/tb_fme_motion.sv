@@ -1,0 +1,827 @@
+module tb_fme_motion;
+  import fme_pkg::*;
+
+  parameter int ENGINES = 4;
+  parameter int MAX_WIDTH = 1920;
+
+  localparam int PIC_W_MAX = 256;
+  localparam int PIC_H_MAX = 192;
+  localparam int CTU_MAX = 16;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  typedef struct {
+    string name;
+    int    width;
+    int    height;
+    int    range_x;
+    int    range_y;
+    bit [1:0] ref_use;
+    bit    colmv_use;
+    int    pattern;
+    int    seed;
+    bit    result_stall;
+    bit    ready_delay;
+  } case_t;
+
+  typedef struct {
+    bit valid;
+    int mvx;
+    int mvy;
+    int sad;
+  } expect_part_t;
+
+  // pictures of the current case
+  int source_picture[PIC_H_MAX][PIC_W_MAX];
+  int reference_picture[2][PIC_H_MAX][PIC_W_MAX];
+  int reference_dec[2][PIC_H_MAX/4][PIC_W_MAX/4];
+  int colmv_field[CTU_MAX][2][64][2];
+  expect_part_t expect_part[CTU_MAX][2][PART_COUNT];
+  int expect_anchor[CTU_MAX][2][2];
+  int part_rect[PART_COUNT][4];
+  case_t cur;
+  int pic_cols;
+  int pic_rows;
+  int pic_ctus;
+  int errors;
+  int checks;
+  int seed_state;
+
+  logic clk;
+  logic rst_n;
+  slot_t [SLOT_COUNT-1:0] job_slot_cfg;
+  slot_state_t [SLOT_COUNT-1:0] job_slot_state;
+  logic sf_me_token_valid;
+  logic sf_me_token_ready;
+  me_token_t sf_me_token;
+  logic me_sf_rd_en;
+  logic [SRC_ENTRY_W-1:0] me_sf_rd_entry;
+  logic [5:0] me_sf_rd_row;
+  logic [CTU_SIZE-1:0][SAMPLE_W-1:0] sf_me_rd_samples;
+  logic me_sf_release;
+  logic [REF_COUNT-1:0] win_me_coarse_ready;
+  logic [REF_COUNT-1:0] win_me_fine_ready;
+  logic win_me_colmv_ready;
+  mv_t [REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv;
+  logic me_win_ctu_done;
+  logic me_win_full_req_valid;
+  win_full_req_t me_win_full_req;
+  win_full_row_t win_me_full_row;
+  logic me_win_dec_req_valid;
+  win_dec_req_t me_win_dec_req;
+  win_dec_column_t win_me_dec_column;
+  logic me_tc_result_valid;
+  logic me_tc_result_ready;
+  motion_result_t me_tc_result;
+
+  fme_motion #(
+      .ENGINES   (ENGINES),
+      .MAX_WIDTH (MAX_WIDTH),
+      .MAX_HEIGHT(1080)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .job_slot_cfg         (job_slot_cfg),
+      .job_slot_state       (job_slot_state),
+      .sf_me_token_valid    (sf_me_token_valid),
+      .sf_me_token_ready    (sf_me_token_ready),
+      .sf_me_token          (sf_me_token),
+      .me_sf_rd_en          (me_sf_rd_en),
+      .me_sf_rd_entry       (me_sf_rd_entry),
+      .me_sf_rd_row         (me_sf_rd_row),
+      .sf_me_rd_samples     (sf_me_rd_samples),
+      .me_sf_release        (me_sf_release),
+      .win_me_coarse_ready  (win_me_coarse_ready),
+      .win_me_fine_ready    (win_me_fine_ready),
+      .win_me_colmv_ready   (win_me_colmv_ready),
+      .win_me_colmv         (win_me_colmv),
+      .me_win_ctu_done      (me_win_ctu_done),
+      .me_win_full_req_valid(me_win_full_req_valid),
+      .me_win_full_req      (me_win_full_req),
+      .win_me_full_row      (win_me_full_row),
+      .me_win_dec_req_valid (me_win_dec_req_valid),
+      .me_win_dec_req       (me_win_dec_req),
+      .win_me_dec_column    (win_me_dec_column),
+      .me_tc_result_valid   (me_tc_result_valid),
+      .me_tc_result_ready   (me_tc_result_ready),
+      .me_tc_result         (me_tc_result)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // random numbers from a fixed seed
+  function automatic int next_random(int limit);
+    seed_state = seed_state * 1103515245 + 12345;
+    return int'((unsigned'(seed_state) >> 8) % unsigned'(limit));
+  endfunction
+
+  function automatic int clamp(int value, int low, int high);
+    /* verilator no_inline_task */
+    return (value < low) ? low : ((value > high) ? high : value);
+  endfunction
+
+  function automatic int abs_value(int value);
+    /* verilator no_inline_task */
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic int asr2(int value);
+    /* verilator no_inline_task */
+    return (value >= 0) ? value / 4 : -((-value + 3) / 4);
+  endfunction
+
+  function automatic int source_sample(int cx, int cy, int i, int j);
+    return source_picture[clamp(64*cy+i, 0, cur.height-1)][clamp(64*cx+j, 0, cur.width-1)];
+  endfunction
+
+  function automatic int luma(int r, int x, int y);
+    return reference_picture[r][clamp(y, 0, cur.height-1)][clamp(x, 0, cur.width-1)];
+  endfunction
+
+  function automatic int dec_sample(int r, int u, int v);
+    return reference_dec[r][clamp(v, 0, cur.height/4-1)][clamp(u, 0, cur.width/4-1)];
+  endfunction
+
+  function automatic int dec_tile_sample(int cx, int cy, int i, int j);
+    int sum;
+    sum = 8;
+    for (int a = 0; a < 4; a++) begin
+      for (int b = 0; b < 4; b++) begin
+        sum += source_sample(cx, cy, 4 * i + a, 4 * j + b);
+      end
+    end
+    return sum >> 4;
+  endfunction
+
+  function automatic int block_z(int bx, int by);
+    /* verilator no_inline_task */
+    return (bx % 2) + 2 * (by % 2) + 4 * ((bx / 2) % 2) + 8 * ((by / 2) % 2) + 16 * (bx / 4) +
+        32 * (by / 4);
+  endfunction
+
+  // tie-break of the algorithm specification
+  function automatic bit better(int sad, int vx, int vy, int best_sad, int best_x, int best_y,
+                                int ax, int ay);
+    /* verilator no_inline_task */
+    int da;
+    int db;
+    if (sad != best_sad) return sad < best_sad;
+    da = abs_value(vx - ax) + abs_value(vy - ay);
+    db = abs_value(best_x - ax) + abs_value(best_y - ay);
+    if (da != db) return da < db;
+    da = abs_value(vx) + abs_value(vy);
+    db = abs_value(best_x) + abs_value(best_y);
+    if (da != db) return da < db;
+    if (vy != best_y) return vy < best_y;
+    return vx < best_x;
+  endfunction
+
+  // partition rectangles in blocks: x, y, width, height
+  task automatic build_part_rects();
+    for (int t = 0; t < 5; t++) begin
+      set_rect(PART_BASE_64 + t, 0, 0, 8, t);
+    end
+    for (int z = 0; z < 4; z++) begin
+      for (int t = 0; t < 5; t++) begin
+        set_rect(PART_BASE_32 + 5 * z + t, 4 * (z % 2), 4 * (z / 2), 4, t);
+      end
+    end
+    for (int z = 0; z < 16; z++) begin
+      int nx;
+      int ny;
+      nx = (z % 2) + 2 * ((z / 4) % 2);
+      ny = ((z / 2) % 2) + 2 * (z / 8);
+      for (int t = 0; t < 5; t++) begin
+        set_rect(PART_BASE_16 + 5 * z + t, 2 * nx, 2 * ny, 2, t);
+      end
+    end
+    for (int by = 0; by < 8; by++) begin
+      for (int bx = 0; bx < 8; bx++) begin
+        part_rect[PART_BASE_8+block_z(bx, by)] = '{bx, by, 1, 1};
+      end
+    end
+  endtask
+
+  task automatic set_rect(int p, int x, int y, int size, int t);
+    case (t)
+      0: part_rect[p] = '{x, y, size, size};
+      1: part_rect[p] = '{x, y, size, size / 2};
+      2: part_rect[p] = '{x, y + size / 2, size, size / 2};
+      3: part_rect[p] = '{x, y, size / 2, size};
+      default: part_rect[p] = '{x + size / 2, y, size / 2, size};
+    endcase
+  endtask
+
+  // reference model of one CTU, written from the algorithm specification
+  task automatic model_ctu(int ctu);
+    int cx, cy, w, h, x0, y0, crx, cry;
+    cx  = ctu % pic_cols;
+    cy  = ctu / pic_cols;
+    x0  = 64 * cx;
+    y0  = 64 * cy;
+    w   = (cur.width - x0 < 64) ? cur.width - x0 : 64;
+    h   = (cur.height - y0 < 64) ? cur.height - y0 : 64;
+    crx = cur.range_x / 4;
+    cry = cur.range_y / 4;
+    for (int r = 0; r < 2; r++) begin
+      int ax, ay, cbx, cby, best, count;
+      int px[3];
+      int py[3];
+      int sad8[8][8];
+      int centre;
+      centre = (h / 2 / 8) * 8 + (w / 2 / 8);
+      for (int p = 0; p < PART_COUNT; p++) begin
+        expect_part[ctu][r][p] = '{valid: 1'b0, mvx: 0, mvy: 0, sad: 0};
+      end
+      expect_anchor[ctu][r] = '{0, 0};
+      if (!cur.ref_use[r]) continue;
+
+      // anchor
+      if (cx > 0) begin
+        ax = expect_part[ctu-1][r][0].mvx;
+        ay = expect_part[ctu-1][r][0].mvy;
+      end else if (cur.colmv_use) begin
+        ax = colmv_field[ctu][r][centre][0];
+        ay = colmv_field[ctu][r][centre][1];
+      end else begin
+        ax = 0;
+        ay = 0;
+      end
+      expect_anchor[ctu][r] = '{ax, ay};
+
+      // coarse search
+      best = -1;
+      cbx = 0;
+      cby = 0;
+      for (int dy = -cry; dy <= cry; dy++) begin
+        for (int dx = -crx; dx <= crx; dx++) begin
+          int sad;
+          sad = 0;
+          for (int i = 0; i < h / 4; i++) begin
+            for (int j = 0; j < w / 4; j++) begin
+              sad += abs_value(dec_tile_sample(cx, cy, i, j) -
+                               dec_sample(r, 16 * cx + j + dx, 16 * cy + i + dy));
+            end
+          end
+          if (best < 0 || better(sad, dx, dy, best, cbx, cby, asr2(ax), asr2(ay))) begin
+            best = sad;
+            cbx  = dx;
+            cby  = dy;
+          end
+        end
+      end
+
+      // predictors
+      px[0] = 4 * cbx;
+      py[0] = 4 * cby;
+      px[1] = 0;
+      py[1] = 0;
+      if (cx > 0) begin
+        px[1] = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvx;
+        py[1] = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvy;
+      end else if (cy > 0 && w == 64 && cx + 1 < pic_cols) begin
+        px[1] = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvx;
+        py[1] = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvy;
+      end else if (cy > 0) begin
+        px[1] = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvx;
+        py[1] = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvy;
+      end
+      px[2] = cur.colmv_use ? colmv_field[ctu][r][centre][0] : 0;
+      py[2] = cur.colmv_use ? colmv_field[ctu][r][centre][1] : 0;
+      for (int p = 0; p < 3; p++) begin
+        px[p] = clamp(px[p], -cur.range_x, cur.range_x);
+        py[p] = clamp(py[p], -cur.range_y, cur.range_y);
+      end
+
+      // refinement over the searched set
+      for (int p = 0; p < 3; p++) begin
+        bit skip;
+        skip = 1'b0;
+        for (int q = 0; q < p; q++) begin
+          if (px[q] == px[p] && py[q] == py[p]) skip = 1'b1;
+        end
+        if (skip) continue;
+        for (int oy = -3; oy <= 3; oy++) begin
+          for (int ox = -3; ox <= 3; ox++) begin
+            int vx, vy;
+            vx = px[p] + ox;
+            vy = py[p] + oy;
+            for (int by = 0; by < 8; by++) begin
+              for (int bx = 0; bx < 8; bx++) begin
+                sad8[by][bx] = 0;
+                if (8 * bx < w && 8 * by < h) begin
+                  for (int i = 0; i < 8; i++) begin
+                    for (int j = 0; j < 8; j++) begin
+                      sad8[by][bx] += abs_value(
+                          source_sample(
+                              cx, cy, 8 * by + i, 8 * bx + j
+                          ) - luma(
+                              r, x0 + 8 * bx + j + vx, y0 + 8 * by + i + vy)
+                      );
+                    end
+                  end
+                end
+              end
+            end
+            for (int q = 0; q < PART_COUNT; q++) begin
+              int sad;
+              bit in_picture;
+              sad = 0;
+              in_picture = 1'b0;
+              for (int by = part_rect[q][1]; by < part_rect[q][1] + part_rect[q][3]; by++) begin
+                for (int bx = part_rect[q][0]; bx < part_rect[q][0] + part_rect[q][2]; bx++) begin
+                  if (8 * bx < w && 8 * by < h) begin
+                    in_picture = 1'b1;
+                    sad += sad8[by][bx];
+                  end
+                end
+              end
+              if (in_picture && (!expect_part[ctu][r][q].valid || better(
+                      sad,
+                      vx,
+                      vy,
+                      expect_part[ctu][r][q].sad,
+                      expect_part[ctu][r][q].mvx,
+                      expect_part[ctu][r][q].mvy,
+                      ax,
+                      ay
+                  ))) begin
+                expect_part[ctu][r][q] = '{valid: 1'b1, mvx: vx, mvy: vy, sad: sad};
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // expected neighbour entry
+  function automatic mv_t expect_neighbour(int ctu, int r, int bx, int by, bit available);
+    mv_t value;
+    value = '0;
+    if (available && cur.ref_use[r]) begin
+      value.valid = 1'b1;
+      value.mvx   = mv_component_t'(expect_part[ctu][r][PART_BASE_8+block_z(bx, by)].mvx);
+      value.mvy   = mv_component_t'(expect_part[ctu][r][PART_BASE_8+block_z(bx, by)].mvy);
+    end
+    return value;
+  endfunction
+
+  // pictures of a case
+  task automatic make_pictures();
+    int motion_x[CTU_MAX];
+    int motion_y[CTU_MAX];
+    int noise[PIC_H_MAX][PIC_W_MAX];
+    seed_state = cur.seed;
+    for (int k = 0; k < CTU_MAX; k++) begin
+      motion_x[k] = next_random(2 * cur.range_x + 9) - cur.range_x - 4;
+      motion_y[k] = next_random(2 * cur.range_y + 9) - cur.range_y - 4;
+    end
+    for (int r = 0; r < 2; r++) begin
+      for (int y = 0; y < PIC_H_MAX; y++) begin
+        for (int x = 0; x < PIC_W_MAX; x++) begin
+          noise[y][x] = next_random(1024);
+        end
+      end
+      for (int y = 0; y < cur.height; y++) begin
+        for (int x = 0; x < cur.width; x++) begin
+          int value;
+          case (cur.pattern)
+            1: value = 512;
+            2: value = (x < 100 + 3 * r) ? 200 : 800;
+            3: value = ((x / 16 + y / 16) % 2 == 0) ? 300 : ((y > cur.height / 2) ? 301 : 700);
+            4: value = noise[0][(x+y)%PIC_W_MAX];
+            default: begin
+              value = 0;
+              for (int a = -2; a <= 2; a++) begin
+                for (int b = -2; b <= 2; b++) begin
+                  value += noise[clamp(y+a, 0, PIC_H_MAX-1)][clamp(x+b, 0, PIC_W_MAX-1)];
+                end
+              end
+              value = value / 25;
+              value = clamp((value - 512) * 4 + 512, 0, 1023);
+            end
+          endcase
+          reference_picture[r][y][x] = value;
+        end
+      end
+    end
+    for (int y = 0; y < cur.height; y++) begin
+      for (int x = 0; x < cur.width; x++) begin
+        int k;
+        k = (y / 64) * pic_cols + x / 64;
+        case (cur.pattern)
+          1: source_picture[y][x] = next_random(1024);
+          2: source_picture[y][x] = (x < 96) ? 200 : 800;
+          4: source_picture[y][x] = luma(0, x + 1, y + 1);
+          default:
+          source_picture[y][x] =
+              clamp(luma(0, x + motion_x[k], y + motion_y[k]) + next_random(9) - 4, 0, 1023);
+        endcase
+      end
+    end
+    for (int r = 0; r < 2; r++) begin
+      for (int v = 0; v < cur.height / 4; v++) begin
+        for (int u = 0; u < cur.width / 4; u++) begin
+          int sum;
+          sum = 8;
+          for (int a = 0; a < 4; a++) begin
+            for (int b = 0; b < 4; b++) begin
+              sum += reference_picture[r][4*v+a][4*u+b];
+            end
+          end
+          reference_dec[r][v][u] = sum >> 4;
+        end
+      end
+    end
+    for (int k = 0; k < CTU_MAX; k++) begin
+      for (int r = 0; r < 2; r++) begin
+        for (int b = 0; b < 64; b++) begin
+          colmv_field[k][r][b][0] = clamp(
+              motion_x[k] + next_random(9) - 4 + ((next_random(8) == 0) ? 900 : 0), -512, 511);
+          colmv_field[k][r][b][1] = clamp(motion_y[k] + next_random(9) - 4, -512, 511);
+        end
+      end
+    end
+  endtask
+
+  // source buffer model, three entries in token order
+  // The models answer from clocked blocks because a combinational block that reads the
+  // picture arrays makes the compiled simulation watch every array element.
+  int entry_ctu[SRC_ENTRY_COUNT];
+  int entries_held;
+  logic [SRC_READ_LATENCY-2:0] source_pipe_valid;
+  int source_pipe_ctu[SRC_READ_LATENCY-1];
+  int source_pipe_row[SRC_READ_LATENCY-1];
+
+  always @(posedge clk) begin
+    int ctu;
+    int row;
+    ctu = source_pipe_ctu[SRC_READ_LATENCY-2];
+    row = source_pipe_row[SRC_READ_LATENCY-2];
+    for (int j = 0; j < CTU_SIZE; j++) begin
+      sf_me_rd_samples[j] <= source_pipe_valid[SRC_READ_LATENCY-2] ?
+          SAMPLE_W'(source_sample(ctu % pic_cols, ctu / pic_cols, row, j)) : '1;
+    end
+    source_pipe_valid[0] <= me_sf_rd_en;
+    source_pipe_ctu[0]   <= entry_ctu[me_sf_rd_entry];
+    source_pipe_row[0]   <= int'(me_sf_rd_row);
+    for (int s = 1; s < SRC_READ_LATENCY - 1; s++) begin
+      source_pipe_valid[s] <= source_pipe_valid[s-1];
+      source_pipe_ctu[s]   <= source_pipe_ctu[s-1];
+      source_pipe_row[s]   <= source_pipe_row[s-1];
+    end
+  end
+
+  // window model
+  logic [WIN_FULL_LATENCY-2:0] full_pipe_valid;
+  win_full_req_t full_pipe_req[WIN_FULL_LATENCY-1];
+  logic [WIN_DEC_LATENCY-2:0] dec_pipe_valid;
+  win_dec_req_t dec_pipe_req[WIN_DEC_LATENCY-1];
+  int head_ctu;
+  int head_age;
+  int ready_delay[5];
+
+  always @(posedge clk) begin
+    win_full_req_t request;
+    win_dec_req_t  column;
+    request = full_pipe_req[WIN_FULL_LATENCY-2];
+    column  = dec_pipe_req[WIN_DEC_LATENCY-2];
+    for (int k = 0; k < FULL_ROW_SAMPLES; k++) begin
+      win_me_full_row[k] <= full_pipe_valid[WIN_FULL_LATENCY-2] ?
+          SAMPLE_W'(luma(int'(request.ref_sel), int'(request.x) + k, int'(request.y))) : '1;
+    end
+    for (int k = 0; k < DEC_COLUMN_SAMPLES; k++) begin
+      win_me_dec_column[k] <= dec_pipe_valid[WIN_DEC_LATENCY-2] ?
+          SAMPLE_W'(dec_sample(int'(column.ref_sel), int'(column.x), int'(column.y) + k)) : '1;
+    end
+    full_pipe_valid[0] <= me_win_full_req_valid;
+    full_pipe_req[0] <= me_win_full_req;
+    dec_pipe_valid[0] <= me_win_dec_req_valid;
+    dec_pipe_req[0] <= me_win_dec_req;
+    for (int s = 1; s < WIN_FULL_LATENCY - 1; s++) begin
+      full_pipe_valid[s] <= full_pipe_valid[s-1];
+      full_pipe_req[s]   <= full_pipe_req[s-1];
+    end
+    for (int s = 1; s < WIN_DEC_LATENCY - 1; s++) begin
+      dec_pipe_valid[s] <= dec_pipe_valid[s-1];
+      dec_pipe_req[s]   <= dec_pipe_req[s-1];
+    end
+  end
+
+  // ready bits of the head CTU, raised after random delays
+  always @(posedge clk) begin
+    int age;
+    if (rst_n && me_win_ctu_done) begin
+      head_ctu++;
+      for (int k = 0; k < 5; k++) begin
+        ready_delay[k] = cur.ready_delay ? next_random(300) : 0;
+      end
+    end
+    if (!rst_n || me_win_ctu_done) begin
+      age = 0;
+    end else begin
+      age = head_age + 1;
+    end
+    head_age <= age;
+    win_me_coarse_ready[0] <= age >= ready_delay[0];
+    win_me_coarse_ready[1] <= age >= ready_delay[1];
+    win_me_fine_ready[0] <= age >= ready_delay[2];
+    win_me_fine_ready[1] <= age >= ready_delay[3];
+    win_me_colmv_ready <= age >= ready_delay[4];
+    for (int r = 0; r < 2; r++) begin
+      for (int b = 0; b < 64; b++) begin
+        if (age >= ready_delay[4] && cur.colmv_use && head_ctu < pic_ctus) begin
+          win_me_colmv[r][b] <= '{
+              valid: 1'b1,
+              mvx: mv_component_t'(colmv_field[head_ctu][r][b][0]),
+              mvy: mv_component_t'(colmv_field[head_ctu][r][b][1])
+          };
+        end else if (age >= ready_delay[4]) begin
+          win_me_colmv[r][b] <= '0;
+        end else begin
+          win_me_colmv[r][b] <= '1;
+        end
+      end
+    end
+  end
+
+  // read rules of the window
+  always @(posedge clk) begin
+    if (rst_n && me_win_dec_req_valid && !win_me_coarse_ready[me_win_dec_req.ref_sel]) begin
+      $display("ERROR decimated read of ref %0d before coarse ready", me_win_dec_req.ref_sel);
+      errors++;
+    end
+    if (rst_n && me_win_full_req_valid && !win_me_fine_ready[me_win_full_req.ref_sel]) begin
+      $display("ERROR full read of ref %0d before fine ready", me_win_full_req.ref_sel);
+      errors++;
+    end
+    if (rst_n && (me_win_dec_req_valid && !cur.ref_use[me_win_dec_req.ref_sel] ||
+                  me_win_full_req_valid && !cur.ref_use[me_win_full_req.ref_sel])) begin
+      $display("ERROR read of a reference that is not searched");
+      errors++;
+    end
+  end
+
+  // result checker
+  int results_seen;
+  int dones_seen;
+  int releases_seen;
+  int done_cycle[CTU_MAX];
+  int cycle_count;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (rst_n && me_win_ctu_done) begin
+      done_cycle[dones_seen] = cycle_count;
+      dones_seen++;
+    end
+    if (rst_n && me_sf_release) begin
+      releases_seen++;
+      entries_held--;
+    end
+    if (rst_n && me_tc_result_valid && me_tc_result_ready) begin
+      check_result(results_seen);
+      results_seen++;
+    end
+  end
+
+  task automatic compare(string what, int got, int want);
+    checks++;
+    if (got != want) begin
+      errors++;
+      if (errors < 30) begin
+        $display("ERROR %s ctu %0d: %s got %0d expected %0d", cur.name, results_seen, what, got,
+                 want);
+      end
+    end
+  endtask
+
+  task automatic check_result(int ctu);
+    int cx, cy, w, h;
+    cx = ctu % pic_cols;
+    cy = ctu / pic_cols;
+    w  = (cur.width - 64 * cx < 64) ? cur.width - 64 * cx : 64;
+    h  = (cur.height - 64 * cy < 64) ? cur.height - 64 * cy : 64;
+    compare("tag index", int'(me_tc_result.tag.index), ctu);
+    compare("tag cx", int'(me_tc_result.tag.cx), cx);
+    compare("searched", int'(me_tc_result.searched), int'(cur.ref_use));
+    for (int r = 0; r < 2; r++) begin
+      compare($sformatf("anchor %0d x", r), int'(me_tc_result.anchor[r].mvx),
+              expect_anchor[ctu][r][0]);
+      compare($sformatf("anchor %0d y", r), int'(me_tc_result.anchor[r].mvy),
+              expect_anchor[ctu][r][1]);
+      for (int p = 0; p < PART_COUNT; p++) begin
+        compare($sformatf("ref %0d part %0d valid", r, p), int'(me_tc_result.part[r][p].valid),
+                int'(expect_part[ctu][r][p].valid));
+        if (expect_part[ctu][r][p].valid) begin
+          compare($sformatf("ref %0d part %0d sad", r, p), int'(me_tc_result.part[r][p].sad),
+                  expect_part[ctu][r][p].sad);
+          compare($sformatf("ref %0d part %0d mvx", r, p), int'(me_tc_result.part[r][p].mvx),
+                  expect_part[ctu][r][p].mvx);
+          compare($sformatf("ref %0d part %0d mvy", r, p), int'(me_tc_result.part[r][p].mvy),
+                  expect_part[ctu][r][p].mvy);
+        end
+      end
+      for (int b = 0; b < 8; b++) begin
+        check_neighbour($sformatf("left %0d %0d", r, b), me_tc_result.nbr.left[r][b],
+                        expect_neighbour(ctu - 1, r, 7, b, cx > 0 && 8 * b < h));
+        check_neighbour($sformatf("above %0d %0d", r, b), me_tc_result.nbr.above[r][b],
+                        expect_neighbour(ctu - pic_cols, r, b, 7, cy > 0 && 8 * b < w));
+      end
+      check_neighbour($sformatf("above left %0d", r), me_tc_result.nbr.above_left[r],
+                      expect_neighbour(ctu - pic_cols - 1, r, 7, 7, cx > 0 && cy > 0));
+      check_neighbour($sformatf("above right %0d", r), me_tc_result.nbr.above_right[r],
+                      expect_neighbour(ctu - pic_cols + 1, r, 0, 7, cy > 0 && cx + 1 < pic_cols));
+    end
+    for (int b = 0; b < 64; b++) begin
+      compare($sformatf("colmv0 %0d valid", b), int'(me_tc_result.colmv0[b].valid),
+              int'(cur.colmv_use));
+      if (cur.colmv_use) begin
+        compare($sformatf("colmv0 %0d x", b), int'(me_tc_result.colmv0[b].mvx),
+                colmv_field[ctu][0][b][0]);
+        compare($sformatf("colmv0 %0d y", b), int'(me_tc_result.colmv0[b].mvy),
+                colmv_field[ctu][0][b][1]);
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      for (int j = 0; j < 16; j++) begin
+        compare("dec tile", int'(me_tc_result.dec_tile[i][j]), dec_tile_sample(cx, cy, i, j));
+      end
+    end
+  endtask
+
+  task automatic check_neighbour(string what, mv_t got, mv_t want);
+    compare({what, " valid"}, int'(got.valid), int'(want.valid));
+    if (want.valid) begin
+      compare({what, " x"}, int'(got.mvx), int'(want.mvx));
+      compare({what, " y"}, int'(got.mvy), int'(want.mvy));
+    end
+  endtask
+
+  // result ready, stalled at random in some cases
+  always @(posedge clk) begin
+    me_tc_result_ready <= !cur.result_stall || (next_random(4) != 0);
+  end
+
+  // one picture through the unit
+  task automatic run_case(case_t test, int slot);
+    int sent;
+    int base_results;
+    int start_cycle;
+    int interval_sum;
+    int interval_max;
+    cur = test;
+    pic_cols = (cur.width + 63) / 64;
+    pic_rows = (cur.height + 63) / 64;
+    pic_ctus = pic_cols * pic_rows;
+    make_pictures();
+    for (int k = 0; k < pic_ctus; k++) begin
+      model_ctu(k);
+    end
+    job_slot_cfg[slot] = '0;
+    job_slot_cfg[slot].cfg.width = PIC_DIM_W'(cur.width);
+    job_slot_cfg[slot].cfg.height = PIC_DIM_W'(cur.height);
+    job_slot_cfg[slot].cfg.range_x = RANGE_X_W'(cur.range_x);
+    job_slot_cfg[slot].cfg.range_y = RANGE_Y_W'(cur.range_y);
+    job_slot_cfg[slot].ref_use = cur.ref_use;
+    job_slot_cfg[slot].colmv_use = cur.colmv_use;
+    job_slot_cfg[slot].ctu_cols = CTU_COORD_W'(pic_cols);
+    job_slot_cfg[slot].ctu_rows = CTU_COORD_W'(pic_rows);
+    job_slot_cfg[slot].ctu_count = CTU_COUNT_W'(pic_ctus);
+    results_seen = 0;
+    dones_seen = 0;
+    releases_seen = 0;
+    head_ctu = 0;
+    start_cycle = cycle_count;
+    sent = 0;
+    while (results_seen < pic_ctus) begin
+      @(negedge clk);
+      if (cycle_count - start_cycle > WATCHDOG_CYCLES) begin
+        $display("ERROR %s: watchdog after %0d cycles", cur.name, WATCHDOG_CYCLES);
+        errors++;
+        break;
+      end
+      if (!sf_me_token_valid && sent < pic_ctus && entries_held < SRC_ENTRY_COUNT) begin
+        int cx, cy;
+        cx = sent % pic_cols;
+        cy = sent / pic_cols;
+        sf_me_token.tag.slot = SLOT_W'(slot);
+        sf_me_token.tag.index = CTU_INDEX_W'(sent);
+        sf_me_token.tag.cx = CTU_COORD_W'(cx);
+        sf_me_token.tag.cy = CTU_COORD_W'(cy);
+        sf_me_token.tag.width_in = IN_CTU_W'((cur.width - 64 * cx < 64) ? cur.width - 64 * cx : 64);
+        sf_me_token.tag.height_in = IN_CTU_W'((cur.height - 64 * cy < 64) ? cur.height - 64 * cy : 64);
+        sf_me_token.entry = SRC_ENTRY_W'(sent % SRC_ENTRY_COUNT);
+        for (int i = 0; i < 16; i++) begin
+          for (int j = 0; j < 16; j++) begin
+            sf_me_token.dec_tile[i][j] = SAMPLE_W'(dec_tile_sample(cx, cy, i, j));
+          end
+        end
+        entry_ctu[sent%SRC_ENTRY_COUNT] = sent;
+        entries_held++;
+        sent++;
+        sf_me_token_valid = 1'b1;
+      end
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    compare("ctu done pulses", dones_seen, pic_ctus);
+    compare("source releases", releases_seen, pic_ctus);
+    interval_sum = 0;
+    interval_max = 0;
+    for (int k = 1; k < pic_ctus; k++) begin
+      interval_sum += done_cycle[k] - done_cycle[k-1];
+      if (done_cycle[k] - done_cycle[k-1] > interval_max) begin
+        interval_max = done_cycle[k] - done_cycle[k-1];
+      end
+    end
+    $display(
+        "case %-14s %0dx%0d range %0dx%0d refs %b colmv %0d: %0d CTUs, cycles per CTU mean %0d max %0d",
+        cur.name, cur.width, cur.height, cur.range_x, cur.range_y, cur.ref_use, cur.colmv_use,
+        pic_ctus, (pic_ctus > 1) ? interval_sum / (pic_ctus - 1) : 0, interval_max);
+  endtask
+
+  // token handshake, valid held until taken
+  always @(posedge clk) begin
+    if (sf_me_token_valid && sf_me_token_ready) begin
+      sf_me_token_valid <= 1'b0;
+    end
+  end
+
+  initial begin
+    case_t cases[$];
+    errors = 0;
+    checks = 0;
+    cycle_count = 0;
+    entries_held = 0;
+    sf_me_token_valid = 1'b0;
+    sf_me_token = '0;
+    job_slot_cfg = '0;
+    job_slot_state = '0;
+    cur = '{
+        name: "reset",
+        width: 64,
+        height: 64,
+        range_x: 0,
+        range_y: 0,
+        ref_use: 0,
+        colmv_use: 0,
+        pattern: 0,
+        seed: 1,
+        result_stall: 0,
+        ready_delay: 0
+    };
+    for (int k = 0; k < 5; k++) ready_delay[k] = 0;
+    build_part_rects();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    cases.push_back('{"full_range", 192, 128, 128, 64, 2'b11, 1, 0, 11, 0, 0});
+    cases.push_back('{"flat_ties", 192, 128, 16, 8, 2'b11, 0, 1, 12, 1, 1});
+    cases.push_back('{"edge_ties", 192, 128, 24, 12, 2'b11, 1, 2, 13, 0, 1});
+    cases.push_back('{"plateau_ties", 128, 128, 16, 8, 2'b11, 0, 3, 14, 1, 0});
+    cases.push_back('{"diagonal_ties", 64, 192, 16, 8, 2'b11, 0, 4, 22, 0, 0});
+    cases.push_back('{"above_left", 192, 192, 20, 12, 2'b11, 0, 0, 15, 1, 1});
+    cases.push_back('{"height_120", 192, 120, 32, 16, 2'b11, 1, 0, 16, 0, 1});
+    cases.push_back('{"ragged_edges", 200, 136, 40, 20, 2'b11, 1, 0, 17, 1, 1});
+    cases.push_back('{"refs_1", 192, 128, 16, 12, 2'b01, 1, 0, 18, 0, 0});
+    cases.push_back('{"no_reference", 192, 128, 16, 8, 2'b00, 0, 0, 19, 1, 1});
+    cases.push_back('{"ref1_only", 128, 64, 8, 4, 2'b10, 1, 0, 20, 0, 1});
+    cases.push_back('{"range_zero", 64, 64, 0, 0, 2'b11, 1, 0, 21, 0, 0});
+    for (int s = 0; s < 6; s++) begin
+      case_t random_case;
+      seed_state = 1000 + 7919 * s;
+      for (int k = 0; k < 8; k++) begin
+        void'(next_random(2));
+      end
+      random_case.name = $sformatf("random_%0d", s);
+      random_case.width = 64 + 8 * next_random(25);
+      random_case.height = 64 + 8 * next_random(17);
+      random_case.range_x = 4 * next_random(9);
+      random_case.range_y = 4 * next_random(5);
+      random_case.ref_use = 2'(1 + next_random(300) / 100);
+      random_case.colmv_use = next_random(2) == 1;
+      random_case.pattern = (next_random(4) == 0) ? 3 : 0;
+      random_case.seed = 2000 + s;
+      random_case.result_stall = next_random(2) == 1;
+      random_case.ready_delay = 1'b1;
+      cases.push_back(random_case);
+    end
+
+    for (int k = 0; k < cases.size(); k++) begin
+      run_case(cases[k], k % SLOT_COUNT);
+    end
+
+    $display("tb_fme_motion ENGINES=%0d: %0d checks, %0d errors", ENGINES, checks, errors);
+    if (errors != 0) begin
+      $error("tb_fme_motion failed");
+    end else begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+`ifndef SYNTHESIS
+module fme_motion_checker
+  import fme_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           sf_me_token_valid,
+    input logic                           sf_me_token_ready,
+    input me_token_t                      sf_me_token,
+    input logic                           me_sf_rd_en,
+    input logic                           me_sf_release,
+    input logic           [REF_COUNT-1:0] win_me_coarse_ready,
+    input logic           [REF_COUNT-1:0] win_me_fine_ready,
+    input logic                           win_me_colmv_ready,
+    input logic                           me_win_ctu_done,
+    input logic                           me_win_full_req_valid,
+    input win_full_req_t                  me_win_full_req,
+    input logic                           me_win_dec_req_valid,
+    input win_dec_req_t                   me_win_dec_req,
+    input logic                           me_tc_result_valid,
+    input logic                           me_tc_result_ready,
+    input motion_result_t                 me_tc_result
+);
+
+  localparam int READ_LATENCY = (WIN_FULL_LATENCY > WIN_DEC_LATENCY) ?
+      WIN_FULL_LATENCY : WIN_DEC_LATENCY;
+
+  logic        [READ_LATENCY-1:0] checker_reads_q;
+  int unsigned                    checker_tokens_q;
+  int unsigned                    checker_dones_q;
+  int unsigned                    checker_releases_q;
+  int unsigned                    checker_results_q;
+  logic                           checker_token_take;
+  logic                           checker_result_take;
+
+  assign checker_token_take  = sf_me_token_valid && sf_me_token_ready;
+  assign checker_result_take = me_tc_result_valid && me_tc_result_ready;
+
+  // window reads still in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checker_reads_q <= '0;
+    end else begin
+      checker_reads_q <= {
+        checker_reads_q[READ_LATENCY-2:0], me_win_full_req_valid || me_win_dec_req_valid
+      };
+    end
+  end
+
+  // CTU counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checker_tokens_q   <= 0;
+      checker_dones_q    <= 0;
+      checker_releases_q <= 0;
+      checker_results_q  <= 0;
+    end else begin
+      checker_tokens_q   <= checker_tokens_q + 32'(checker_token_take);
+      checker_dones_q    <= checker_dones_q + 32'(me_win_ctu_done);
+      checker_releases_q <= checker_releases_q + 32'(me_sf_release);
+      checker_results_q  <= checker_results_q + 32'(checker_result_take);
+    end
+  end
+
+  // Checkers are never synthesized, so the reset in disable iff is waived for lint.
+  // verilator lint_off SYNCASYNCNET
+
+  default clocking checker_clock @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // handshakes
+  motion_controls_known_a :
+  assert property (!$isunknown(
+      {
+        sf_me_token_ready,
+        me_sf_rd_en,
+        me_sf_release,
+        me_win_ctu_done,
+        me_win_full_req_valid,
+        me_win_dec_req_valid,
+        me_tc_result_valid
+      }
+  ))
+  else $error("motion: unknown control output");
+
+  motion_token_stable_a :
+  assert property (sf_me_token_valid && !sf_me_token_ready |=> sf_me_token_valid && $stable(
+      sf_me_token
+  ))
+  else $error("motion: token changed while stalled");
+
+  motion_result_stable_a :
+  assert property (me_tc_result_valid && !me_tc_result_ready |=> me_tc_result_valid && $stable(
+      me_tc_result
+  ))
+  else $error("motion: result changed while stalled");
+
+  // window reads wait for the ready bits of the head CTU
+  motion_dec_ready_a :
+  assert property (me_win_dec_req_valid |-> win_me_coarse_ready[me_win_dec_req.ref_sel])
+  else $error("motion: decimated read before coarse ready");
+
+  motion_full_ready_a :
+  assert property (me_win_full_req_valid |-> win_me_fine_ready[me_win_full_req.ref_sel])
+  else $error("motion: full read before fine ready");
+
+  motion_done_colmv_a :
+  assert property (me_win_ctu_done |-> $past(win_me_colmv_ready))
+  else $error("motion: CTU done before the co-located field was ready");
+
+  // one done per CTU, after its reads returned
+  motion_done_quiet_a :
+  assert property (me_win_ctu_done |-> !(|checker_reads_q) && !me_win_full_req_valid &&
+                   !me_win_dec_req_valid)
+  else $error("motion: CTU done with a window read in flight");
+
+  motion_done_count_a :
+  assert property (me_win_ctu_done |-> checker_dones_q < checker_tokens_q)
+  else $error("motion: more CTU done pulses than tokens");
+
+  motion_release_count_a :
+  assert property (me_sf_release |-> checker_releases_q < checker_tokens_q)
+  else $error("motion: more releases than tokens");
+
+  motion_result_count_a :
+  assert property (checker_result_take |-> checker_results_q < checker_dones_q + 32'(me_win_ctu_done))
+  else $error("motion: result before its CTU finished");
+
+  motion_source_read_a :
+  assert property (me_sf_rd_en |-> checker_releases_q < checker_tokens_q)
+  else $error("motion: source read with no entry held");
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+`endif

@@ -1,0 +1,537 @@
+module fme_motion
+  import fme_pkg::*;
+#(
+    parameter int ENGINES    = 4,
+    parameter int MAX_WIDTH  = 3840,
+    // verilator lint_off UNUSEDPARAM
+    // Kept for the common parameter set, because no storage here scales with the height.
+    parameter int MAX_HEIGHT = 2160
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  slot_t           [ SLOT_COUNT-1:0]                  job_slot_cfg,
+    // verilator lint_off UNUSEDSIGNAL
+    // The slot progress is not needed, because the source fetch already stops at the limit.
+    input  slot_state_t     [ SLOT_COUNT-1:0]                  job_slot_state,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                               sf_me_token_valid,
+    output logic                                               sf_me_token_ready,
+    input  me_token_t                                          sf_me_token,
+    output logic                                               me_sf_rd_en,
+    output logic            [SRC_ENTRY_W-1:0]                  me_sf_rd_entry,
+    output logic            [            5:0]                  me_sf_rd_row,
+    input  logic            [   CTU_SIZE-1:0][   SAMPLE_W-1:0] sf_me_rd_samples,
+    output logic                                               me_sf_release,
+    input  logic            [  REF_COUNT-1:0]                  win_me_coarse_ready,
+    input  logic            [  REF_COUNT-1:0]                  win_me_fine_ready,
+    input  logic                                               win_me_colmv_ready,
+    input  mv_t             [  REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv,
+    output logic                                               me_win_ctu_done,
+    output logic                                               me_win_full_req_valid,
+    output win_full_req_t                                      me_win_full_req,
+    input  win_full_row_t                                      win_me_full_row,
+    output logic                                               me_win_dec_req_valid,
+    output win_dec_req_t                                       me_win_dec_req,
+    input  win_dec_column_t                                    win_me_dec_column,
+    output logic                                               me_tc_result_valid,
+    input  logic                                               me_tc_result_ready,
+    output motion_result_t                                     me_tc_result
+);
+
+  typedef enum logic [3:0] {
+    CTU_IDLE,
+    CTU_SNAPSHOT,
+    CTU_COLMV,
+    CTU_COARSE_WAIT,
+    CTU_COARSE_RUN,
+    CTU_REFINE_WAIT,
+    CTU_REFINE_RUN,
+    CTU_REFINE_STORE,
+    CTU_FINISH
+  } ctu_state_e;
+
+  typedef struct packed {
+    ctu_tag_t               tag;
+    logic [SRC_ENTRY_W-1:0] entry;
+    logic [REF_COUNT-1:0]   searched;
+    logic                   colmv_used;
+    logic [5:0]             range_x;
+    logic [4:0]             range_y;
+    logic [RANGE_X_W-1:0]   limit_x;
+    logic [RANGE_Y_W-1:0]   limit_y;
+  } ctu_context_t;
+
+  ctu_state_e state_q;
+  logic token_valid_q;
+  me_token_t token_q;
+  ctu_context_t ctu_q;
+  dec_tile_t tile_q;
+  logic ref_q;
+  mv_t [REF_COUNT-1:0] anchor_q;
+  mv_t [BLOCK_COUNT-1:0] colmv0_q;
+  mv_t [REF_COUNT-1:0] centre_q;
+  mv_component_t [REF_COUNT-1:0] coarse_x_q;
+  mv_component_t [REF_COUNT-1:0] coarse_y_q;
+  logic result_valid_q;
+  motion_result_t result_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the search fields of the slot are read here.
+  slot_t token_slot;
+  // verilator lint_on UNUSEDSIGNAL
+  logic token_take;
+  logic ref_last;
+
+  logic coarse_start;
+  logic coarse_done;
+  mv_component_t coarse_best_x;
+  mv_component_t coarse_best_y;
+  logic refine_start;
+  logic refine_done;
+  part_result_t [PART_COUNT-1:0] refine_part;
+  logic coarse_engine_valid;
+  dec_tile_t coarse_engine_source;
+  logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] coarse_engine_reference;
+  logic [DEC_TILE-1:0] coarse_engine_row_mask;
+  logic [DEC_TILE-1:0] coarse_engine_column_mask;
+  logic refine_engine_valid;
+  logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] refine_engine_source;
+  logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] refine_engine_reference;
+  logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] engine_in_source;
+  logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] engine_in_reference;
+  logic [DEC_TILE-1:0] engine_in_row_mask;
+  logic [DEC_TILE-1:0] engine_in_column_mask;
+  logic [ENGINES-1:0][3:0][BLOCK_SAD_W-1:0] engine_out_sad;
+  logic snapshot_start;
+  logic snapshot_done;
+  logic line_writeback;
+  nbr_snapshot_t snapshot;
+  mv_t [REF_COUNT-1:0] left_whole;
+  mv_t [REF_COUNT-1:0][7:0] bottom_row;
+  mv_t [REF_COUNT-1:0][7:0] right_column;
+  mv_t [REF_COUNT-1:0] whole;
+
+  logic [2:0] centre_index_x;
+  logic [2:0] centre_index_y;
+  logic [7:0] block_columns;
+  logic [7:0] block_rows;
+  mv_component_t spatial_x;
+  mv_component_t spatial_y;
+  mv_component_t [2:0] predictor_x;
+  mv_component_t [2:0] predictor_y;
+  logic [1:0] predictor_count;
+  mv_component_t [2:0] candidate_x;
+  mv_component_t [2:0] candidate_y;
+
+  // token register, so the next CTU waits here while the current one runs
+  assign sf_me_token_ready = !token_valid_q;
+  assign token_take = (state_q == CTU_IDLE) && token_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_valid_q <= 1'b0;
+    end else if (sf_me_token_valid && sf_me_token_ready) begin
+      token_valid_q <= 1'b1;
+    end else if (token_take) begin
+      token_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sf_me_token_valid && sf_me_token_ready) begin
+      token_q <= sf_me_token;
+    end
+  end
+
+  // CTU context
+  assign token_slot = job_slot_cfg[token_q.tag.slot];
+
+  always_ff @(posedge clk) begin
+    if (token_take) begin
+      ctu_q.tag        <= token_q.tag;
+      ctu_q.entry      <= token_q.entry;
+      ctu_q.searched   <= token_slot.ref_use;
+      ctu_q.colmv_used <= token_slot.colmv_use;
+      ctu_q.range_x    <= token_slot.cfg.range_x[7:2];
+      ctu_q.range_y    <= token_slot.cfg.range_y[6:2];
+      ctu_q.limit_x    <= token_slot.cfg.range_x;
+      ctu_q.limit_y    <= token_slot.cfg.range_y;
+      tile_q           <= token_q.dec_tile;
+    end
+  end
+
+  // sequence of one CTU
+  assign ref_last = ref_q || !ctu_q.searched[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CTU_IDLE;
+      ref_q   <= 1'b0;
+    end else begin
+      unique case (state_q)
+        CTU_IDLE: begin
+          if (token_take) begin
+            state_q <= CTU_SNAPSHOT;
+          end
+        end
+        CTU_SNAPSHOT: begin
+          if (snapshot_done) begin
+            state_q <= CTU_COLMV;
+          end
+        end
+        CTU_COLMV: begin
+          if (win_me_colmv_ready) begin
+            ref_q   <= !ctu_q.searched[0];
+            state_q <= (ctu_q.searched != '0) ? CTU_COARSE_WAIT : CTU_FINISH;
+          end
+        end
+        CTU_COARSE_WAIT: begin
+          if (win_me_coarse_ready[ref_q]) begin
+            state_q <= CTU_COARSE_RUN;
+          end
+        end
+        CTU_COARSE_RUN: begin
+          if (coarse_done) begin
+            if (ref_last) begin
+              ref_q   <= !ctu_q.searched[0];
+              state_q <= CTU_REFINE_WAIT;
+            end else begin
+              ref_q   <= 1'b1;
+              state_q <= CTU_COARSE_WAIT;
+            end
+          end
+        end
+        CTU_REFINE_WAIT: begin
+          if (win_me_fine_ready[ref_q]) begin
+            state_q <= CTU_REFINE_RUN;
+          end
+        end
+        CTU_REFINE_RUN: begin
+          if (refine_done) begin
+            state_q <= CTU_REFINE_STORE;
+          end
+        end
+        CTU_REFINE_STORE: begin
+          if (!result_valid_q) begin
+            if (ref_last) begin
+              state_q <= CTU_FINISH;
+            end else begin
+              ref_q   <= 1'b1;
+              state_q <= CTU_REFINE_WAIT;
+            end
+          end
+        end
+        CTU_FINISH: begin
+          if (!result_valid_q) begin
+            state_q <= CTU_IDLE;
+          end
+        end
+        default: state_q <= CTU_IDLE;
+      endcase
+    end
+  end
+
+  assign snapshot_start = (state_q == CTU_IDLE) && token_take;
+  assign coarse_start   = (state_q == CTU_COARSE_WAIT) && win_me_coarse_ready[ref_q];
+  assign refine_start   = (state_q == CTU_REFINE_WAIT) && win_me_fine_ready[ref_q];
+  assign line_writeback = (state_q == CTU_FINISH) && !result_valid_q;
+
+  // co-located vectors and anchors
+  assign centre_index_x = ctu_q.tag.width_in[IN_CTU_W-1:4];
+  assign centre_index_y = ctu_q.tag.height_in[IN_CTU_W-1:4];
+
+  always_ff @(posedge clk) begin
+    if (state_q == CTU_COLMV && win_me_colmv_ready) begin
+      for (int b = 0; b < BLOCK_COUNT; b++) begin
+        colmv0_q[b] <= ctu_q.colmv_used ? win_me_colmv[0][b] : '0;
+      end
+      for (int r = 0; r < REF_COUNT; r++) begin
+        centre_q[r] <= ctu_q.colmv_used ? win_me_colmv[r][{centre_index_y, centre_index_x}] : '0;
+        if (!ctu_q.searched[r]) begin
+          anchor_q[r] <= '0;
+        end else if (ctu_q.tag.cx != '0) begin
+          anchor_q[r] <= '{valid: 1'b1, mvx: left_whole[r].mvx, mvy: left_whole[r].mvy};
+        end else if (ctu_q.colmv_used) begin
+          anchor_q[r] <= '{
+              valid: 1'b1,
+              mvx: win_me_colmv[r][{centre_index_y, centre_index_x}].mvx,
+              mvy: win_me_colmv[r][{centre_index_y, centre_index_x}].mvy
+          };
+        end else begin
+          anchor_q[r] <= '{valid: 1'b1, mvx: '0, mvy: '0};
+        end
+      end
+    end
+  end
+
+  // coarse results
+  always_ff @(posedge clk) begin
+    if (state_q == CTU_COARSE_RUN && coarse_done) begin
+      coarse_x_q[ref_q] <= coarse_best_x;
+      coarse_y_q[ref_q] <= coarse_best_y;
+    end
+  end
+
+  fme_motion_coarse #(
+      .ENGINES(ENGINES)
+  ) u_coarse (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctl_coarse_start         (coarse_start),
+      .ctl_coarse_ref           (ref_q),
+      .ctl_coarse_tile          (tile_q),
+      .ctl_coarse_rows          (5'(ctu_q.tag.height_in[IN_CTU_W-1:2])),
+      .ctl_coarse_columns       (5'(ctu_q.tag.width_in[IN_CTU_W-1:2])),
+      .ctl_coarse_cx            (ctu_q.tag.cx),
+      .ctl_coarse_cy            (ctu_q.tag.cy),
+      .ctl_coarse_range_x       (ctu_q.range_x),
+      .ctl_coarse_range_y       (ctu_q.range_y),
+      .ctl_coarse_anchor_x      (anchor_q[ref_q].mvx >>> 2),
+      .ctl_coarse_anchor_y      (anchor_q[ref_q].mvy >>> 2),
+      .coarse_ctl_done          (coarse_done),
+      .coarse_ctl_best_x        (coarse_best_x),
+      .coarse_ctl_best_y        (coarse_best_y),
+      .coarse_engine_valid      (coarse_engine_valid),
+      .coarse_engine_source     (coarse_engine_source),
+      .coarse_engine_reference  (coarse_engine_reference),
+      .coarse_engine_row_mask   (coarse_engine_row_mask),
+      .coarse_engine_column_mask(coarse_engine_column_mask),
+      .engine_coarse_sad        (engine_out_sad),
+      .me_win_dec_req_valid     (me_win_dec_req_valid),
+      .me_win_dec_req           (me_win_dec_req),
+      .win_me_dec_column        (win_me_dec_column)
+  );
+
+  // predictors
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      block_columns[b] = (IN_CTU_W + 1)'(8 * b) < (IN_CTU_W + 1)'(ctu_q.tag.width_in);
+      block_rows[b] = (IN_CTU_W + 1)'(8 * b) < (IN_CTU_W + 1)'(ctu_q.tag.height_in);
+    end
+  end
+
+  always_comb begin
+    logic [2:0] left_index;
+    logic [2:0] above_index;
+    left_index  = 3'((ctu_q.tag.height_in - IN_CTU_W'(1)) >> 3);
+    above_index = 3'((ctu_q.tag.width_in - IN_CTU_W'(1)) >> 3);
+    // spatial predictor order A1, B0, B1, B2
+    spatial_x   = '0;
+    spatial_y   = '0;
+    if (snapshot.left[ref_q][left_index].valid) begin
+      spatial_x = snapshot.left[ref_q][left_index].mvx;
+      spatial_y = snapshot.left[ref_q][left_index].mvy;
+    end else if (snapshot.above_right[ref_q].valid &&
+        (ctu_q.tag.width_in == IN_CTU_W'(CTU_SIZE))) begin
+      spatial_x = snapshot.above_right[ref_q].mvx;
+      spatial_y = snapshot.above_right[ref_q].mvy;
+    end else if (snapshot.above[ref_q][above_index].valid) begin
+      spatial_x = snapshot.above[ref_q][above_index].mvx;
+      spatial_y = snapshot.above[ref_q][above_index].mvy;
+    end else if (snapshot.above_left[ref_q].valid) begin
+      spatial_x = snapshot.above_left[ref_q].mvx;
+      spatial_y = snapshot.above_left[ref_q].mvy;
+    end
+  end
+
+  always_comb begin
+    mv_component_t limit_x;
+    mv_component_t limit_y;
+    limit_x = mv_component_t'({1'b0, ctu_q.limit_x});
+    limit_y = mv_component_t'({1'b0, ctu_q.limit_y});
+    candidate_x[0] = {coarse_x_q[ref_q][MV_W-3:0], 2'b00};
+    candidate_y[0] = {coarse_y_q[ref_q][MV_W-3:0], 2'b00};
+    candidate_x[1] = spatial_x;
+    candidate_y[1] = spatial_y;
+    candidate_x[2] = centre_q[ref_q].mvx;
+    candidate_y[2] = centre_q[ref_q].mvy;
+    for (int p = 0; p < 3; p++) begin
+      if (candidate_x[p] > limit_x) begin
+        candidate_x[p] = limit_x;
+      end else if (candidate_x[p] < -limit_x) begin
+        candidate_x[p] = -limit_x;
+      end
+      if (candidate_y[p] > limit_y) begin
+        candidate_y[p] = limit_y;
+      end else if (candidate_y[p] < -limit_y) begin
+        candidate_y[p] = -limit_y;
+      end
+    end
+    predictor_x = candidate_x;
+    predictor_y = candidate_y;
+    predictor_count = 2'd1;
+    if ((candidate_x[1] != candidate_x[0]) || (candidate_y[1] != candidate_y[0])) begin
+      predictor_count = 2'd2;
+    end else begin
+      predictor_x[1] = candidate_x[2];
+      predictor_y[1] = candidate_y[2];
+    end
+    if (((candidate_x[2] != candidate_x[0]) || (candidate_y[2] != candidate_y[0])) &&
+        ((candidate_x[2] != candidate_x[1]) || (candidate_y[2] != candidate_y[1]))) begin
+      predictor_count = predictor_count + 2'd1;
+    end
+  end
+
+  fme_motion_refine #(
+      .ENGINES(ENGINES)
+  ) u_refine (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctl_refine_start        (refine_start),
+      .ctl_refine_ref          (ref_q),
+      .ctl_refine_entry        (ctu_q.entry),
+      .ctl_refine_cx           (ctu_q.tag.cx),
+      .ctl_refine_cy           (ctu_q.tag.cy),
+      .ctl_refine_block_columns(block_columns),
+      .ctl_refine_block_rows   (block_rows),
+      .ctl_refine_anchor_x     (anchor_q[ref_q].mvx),
+      .ctl_refine_anchor_y     (anchor_q[ref_q].mvy),
+      .ctl_refine_predictors   (predictor_count),
+      .ctl_refine_predictor_x  (predictor_x),
+      .ctl_refine_predictor_y  (predictor_y),
+      .refine_ctl_done         (refine_done),
+      .refine_ctl_part         (refine_part),
+      .refine_engine_valid     (refine_engine_valid),
+      .refine_engine_source    (refine_engine_source),
+      .refine_engine_reference (refine_engine_reference),
+      .engine_refine_sad       (engine_out_sad),
+      .me_win_full_req_valid   (me_win_full_req_valid),
+      .me_win_full_req         (me_win_full_req),
+      .win_me_full_row         (win_me_full_row),
+      .me_sf_rd_en             (me_sf_rd_en),
+      .me_sf_rd_entry          (me_sf_rd_entry),
+      .me_sf_rd_row            (me_sf_rd_row),
+      .sf_me_rd_samples        (sf_me_rd_samples)
+  );
+
+  // SAD engines, shared by the coarse search and the refinement, which never overlap
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      if (coarse_engine_valid) begin
+        engine_in_source[e]    = coarse_engine_source;
+        engine_in_reference[e] = coarse_engine_reference[e];
+        engine_in_row_mask     = coarse_engine_row_mask;
+        engine_in_column_mask  = coarse_engine_column_mask;
+      end else begin
+        engine_in_source[e]    = refine_engine_source[e];
+        engine_in_reference[e] = refine_engine_reference[e];
+        engine_in_row_mask     = '1;
+        engine_in_column_mask  = '1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    fme_motion_sad_engine u_engine (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .engine_in_valid      (coarse_engine_valid || refine_engine_valid),
+        .engine_in_source     (engine_in_source[e]),
+        .engine_in_reference  (engine_in_reference[e]),
+        .engine_in_row_mask   (engine_in_row_mask),
+        .engine_in_column_mask(engine_in_column_mask),
+        .engine_out_sad       (engine_out_sad[e])
+    );
+  end
+
+  // vector line buffer
+  function automatic int block_part(int bx, int by);
+    return PART_BASE_8 + (bx % 2) + 2 * (by % 2) + 4 * ((bx / 2) % 2) + 8 * ((by / 2) % 2) +
+        16 * (bx / 4) + 32 * (by / 4);
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < REF_COUNT; r++) begin
+      for (int b = 0; b < 8; b++) begin
+        bottom_row[r][b] = '{
+            valid: 1'b0,
+            mvx: result_q.part[r][block_part(b, 7)].mvx,
+            mvy: result_q.part[r][block_part(b, 7)].mvy
+        };
+        right_column[r][b] = '{
+            valid: 1'b0,
+            mvx: result_q.part[r][block_part(7, b)].mvx,
+            mvy: result_q.part[r][block_part(7, b)].mvy
+        };
+        if (!ctu_q.searched[r]) begin
+          bottom_row[r][b]   = '0;
+          right_column[r][b] = '0;
+        end
+      end
+      whole[r] = '{
+          valid: 1'b0,
+          mvx: result_q.part[r][PART_BASE_64].mvx,
+          mvy: result_q.part[r][PART_BASE_64].mvy
+      };
+      if (!ctu_q.searched[r]) begin
+        whole[r] = '0;
+      end
+    end
+  end
+
+  fme_motion_mv_line #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_line (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctl_line_snapshot     (snapshot_start),
+      .ctl_line_writeback    (line_writeback),
+      .ctl_line_cx           (snapshot_start ? token_q.tag.cx : ctu_q.tag.cx),
+      .ctl_line_cy           (snapshot_start ? token_q.tag.cy : ctu_q.tag.cy),
+      .ctl_line_columns      (token_slot.ctu_cols),
+      .ctl_line_width        (token_q.tag.width_in),
+      .ctl_line_height       (token_q.tag.height_in),
+      .ctl_line_searched     (token_slot.ref_use),
+      .ctl_line_bottom_row   (bottom_row),
+      .ctl_line_right_column (right_column),
+      .ctl_line_whole        (whole),
+      .line_ctl_snapshot_done(snapshot_done),
+      .line_ctl_snapshot     (snapshot),
+      .line_ctl_left_whole   (left_whole)
+  );
+
+  // result register, filled per reference and released whole
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else if (result_valid_q && me_tc_result_ready) begin
+      result_valid_q <= 1'b0;
+    end else if (state_q == CTU_FINISH && !result_valid_q) begin
+      result_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CTU_REFINE_STORE && !result_valid_q) begin
+      result_q.part[ref_q] <= refine_part;
+    end
+    if (state_q == CTU_FINISH && !result_valid_q) begin
+      result_q.tag      <= ctu_q.tag;
+      result_q.searched <= ctu_q.searched;
+      result_q.anchor   <= anchor_q;
+      result_q.nbr      <= snapshot;
+      result_q.colmv0   <= colmv0_q;
+      result_q.dec_tile <= tile_q;
+      for (int r = 0; r < REF_COUNT; r++) begin
+        if (!ctu_q.searched[r]) begin
+          result_q.part[r] <= '0;
+        end
+      end
+    end
+  end
+
+  assign me_tc_result_valid = result_valid_q;
+  assign me_tc_result = result_q;
+
+  // window and source release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      me_win_ctu_done <= 1'b0;
+      me_sf_release   <= 1'b0;
+    end else begin
+      me_win_ctu_done <= line_writeback;
+      me_sf_release   <= line_writeback;
+    end
+  end
+
+endmodule
