@@ -153,8 +153,8 @@ offset         name             access  fields
 0x028          CFG_TEMPORAL     RW      [7:0] thr_h, [15:8] thr_v
 0x030          COMMIT           WO      any write commits the edit bank
 0x034          EPOCH            RO      [7:0] active epoch, [15:8] staged
-                                        epoch, [16] staged valid,
-                                        [17] active valid
+                                        epoch (0 when none is staged),
+                                        [16] staged valid, [17] active valid
 0x038          ABORT            WO      any write aborts the context
 0x03C          CTX_STATUS       RO/W1C  [0] abort pending (RO),
                                         [1] abort done, [2] commit rejected,
