@@ -1,0 +1,141 @@
+# Run from the repository root: make -f dv/unit/window/Makefile [test|test-compiled|coverage|lint|elab|mutants]
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+MAKEFLAGS += --no-builtin-rules --no-print-directory
+
+include tools/tools.mk
+
+UNIT_DIR  := dv/unit/window
+BUILD_DIR ?= build/window
+TB_LIST   := $(UNIT_DIR)/tb_fme_window.f
+TB_TOP    := tb_fme_window
+LINT_LIST := $(UNIT_DIR)/lint.f
+ELAB_LIST := $(UNIT_DIR)/elab.f
+MUTANTS   := $(UNIT_DIR)/mutants.tsv
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+# runs: name, seed, then plusargs and parameters
+# mixed: eight pictures of five sizes, back to back, with a dependency, an abort and a
+# picture without references. wide: two 640x328 pictures at the motion search's pace.
+RUNS := \
+  mixed_small:1:+ctu_cycles=200 \
+  mixed_random_latency:2:+ctu_cycles=300+latency_min=20+latency_max=400+ready_percent=40 \
+  mixed_errors:3:+ctu_cycles=300+err_percent=20 \
+  mixed_dependency:4:+ctu_cycles=200+ack_delay=5000 \
+  mixed_large:5:+ctu_cycles=200-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
+  wide_steady:6:+ctu_cycles=2400+scenario=wide+steady_limit=2 \
+  wide_steady_large:7:+ctu_cycles=2400+scenario=wide+steady_limit=2-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
+
+run_name = $(word 1,$(subst :, ,$(1)))
+run_seed = $(word 2,$(subst :, ,$(1)))
+run_args = $(subst +, +,$(subst -G, -G,$(word 3,$(subst :, ,$(1)))))
+# plusargs only, for the compiled simulation whose parameters are fixed at build time
+run_plus = $(filter +%,$(call run_args,$(1)))
+run_params = $(filter -G%,$(call run_args,$(1)))
+
+.PHONY: all test test-compiled coverage lint elab mutants clean
+
+all: lint elab test test-compiled
+
+# one simulation a run, passing only on the testbench's own PASS line
+test: | $(BUILD_DIR)
+	@failed=0; \
+	$(foreach run,$(RUNS), \
+	  log=$(BUILD_DIR)/$(call run_name,$(run)).log; \
+	  if $(call SIM_RUN,$(TB_LIST),$(TB_TOP),$(call run_seed,$(run)),$(call run_args,$(run))) \
+	       >$$log 2>&1 && grep -q '^PASS' $$log; then \
+	    echo "window $(call run_name,$(run)): pass"; \
+	  else \
+	    echo "window $(call run_name,$(run)): FAIL, see $$log"; failed=1; \
+	  fi;) \
+	exit $$failed
+
+# the same runs on the compiled simulation, one build for each maximum size
+COMPILED_DIR := $(BUILD_DIR)/compiled
+
+test-compiled: | $(BUILD_DIR)
+	@failed=0; \
+	$(foreach run,$(RUNS), \
+	  dir=$(COMPILED_DIR)/$(if $(call run_params,$(run)),large,small); \
+	  if [ ! -x $$dir/V$(TB_TOP) ]; then \
+	    mkdir -p $$dir; \
+	    $(call SIM_VERILATE,$(TB_LIST),$(TB_TOP),$$dir,$(call run_params,$(run))) \
+	      >$$dir/build.log 2>&1 || { echo "window compiled build: FAIL, see $$dir/build.log"; exit 1; }; \
+	  fi; \
+	  log=$(COMPILED_DIR)/$(call run_name,$(run)).log; \
+	  if $$dir/V$(TB_TOP) +verilator+seed+$(call run_seed,$(run)) $(call run_plus,$(run)) \
+	       >$$log 2>&1 && grep -q '^PASS' $$log; then \
+	    echo "window compiled $(call run_name,$(run)): pass"; \
+	  else \
+	    echo "window compiled $(call run_name,$(run)): FAIL, see $$log"; failed=1; \
+	  fi;) \
+	exit $$failed
+
+# Line coverage comes from Verilator itself, because the simulator's compiled build
+# writes coverage files without counts.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_RUNS := $(filter-out %GMAX_HEIGHT=2160,$(RUNS))
+
+coverage: | $(BUILD_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	$(VERILATOR) $(SIM_VERILATE_FLAGS) --coverage-line --Mdir $(COVERAGE_DIR) -f $(TB_LIST) \
+	  --top-module $(TB_TOP) >$(COVERAGE_DIR)/build.log 2>&1
+	@$(foreach run,$(COVERAGE_RUNS), \
+	  $(COVERAGE_DIR)/V$(TB_TOP) +verilator+seed+$(call run_seed,$(run)) $(call run_plus,$(run)) \
+	    +verilator+coverage+file+$(COVERAGE_DIR)/$(call run_name,$(run)).dat \
+	    >$(COVERAGE_DIR)/$(call run_name,$(run)).log 2>&1; \
+	  grep -q '^PASS' $(COVERAGE_DIR)/$(call run_name,$(run)).log;)
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotate --annotate-min 1 \
+	  $(foreach run,$(COVERAGE_RUNS),$(COVERAGE_DIR)/$(call run_name,$(run)).dat) \
+	  | tee $(COVERAGE_DIR)/summary.txt
+
+# both builds, with the checkers
+lint: | $(BUILD_DIR)
+	@for size in 3840:2160 1920:1080; do \
+	  params="-GMAX_WIDTH=$${size%%:*} -GMAX_HEIGHT=$${size##*:}"; \
+	  echo "lint: verilator fme_window $$params"; \
+	  $(VERILATOR) --lint-only -Wall $(UNIT_DIR)/lint.vlt -f $(LINT_LIST) --top-module fme_window \
+	    $$params 2>&1 | tee $(BUILD_DIR)/lint-verilator-$${size%%:*}.log; \
+	done
+	@echo "lint: slang fme_window"
+	@$(SLANG) --quiet -f $(LINT_LIST) --top fme_window 2>&1 | tee $(BUILD_DIR)/lint-slang.log
+
+# synthesis lint, chip rules and no latches
+elab: | $(BUILD_DIR)
+	@echo "elab: fme_window"
+	@$(call SYN_LINT,$(ELAB_LIST),fme_window) 2>&1 | tee $(BUILD_DIR)/elab.log
+
+# Every row of the table is a deliberate test bug, applied to a copy of one file.
+# A mutant counts as killed only when the simulation fails; a build error is not a kill.
+MUTANT_ARGS ?= +ctu_cycles=200 +ack_delay=5000 +err_percent=10
+
+mutants: | $(BUILD_DIR)
+	@survived=0; broken=0; \
+	while IFS=$$'\t' read -r id file original replacement; do \
+	  case "$$id" in ''|'#'*) continue ;; esac; \
+	  dir=$(BUILD_DIR)/mutants/$$id; mkdir -p $$dir; \
+	  cp $$file $$dir/; \
+	  python3 -c 'import sys; p, a, b = (x.replace("\\n", "\n") for x in sys.argv[1:]); \
+	    s = open(p).read(); sys.exit(2) if s.count(a) != 1 else open(p, "w").write(s.replace(a, b))' \
+	    $$dir/$$(basename $$file) "$$original" "$$replacement" || { echo "mutant $$id: text not found"; broken=1; continue; }; \
+	  { echo rtl/fme_pkg.sv; echo -f rtl/fme_common.f; \
+	    sed "s|^$$file\$$|$$dir/$$(basename $$file)|" rtl/window/fme_window.f; \
+	    echo -f $(UNIT_DIR)/checkers.f; \
+	    echo $(UNIT_DIR)/tb_fme_window.sv; } >$$dir/tb.f; \
+	  if $(call SIM_RUN,$$dir/tb.f,$(TB_TOP),1,$(MUTANT_ARGS)) >$$dir/sim.log 2>&1; then \
+	    echo "mutant $$id: SURVIVED"; survived=1; \
+	  elif grep -q -e 'FAIL' -e 'ERROR' -e 'Assertion failed' $$dir/sim.log; then \
+	    echo "mutant $$id: killed"; \
+	  else \
+	    echo "mutant $$id: no verdict, see $$dir/sim.log"; broken=1; \
+	  fi; \
+	done <$(MUTANTS); \
+	exit $$((survived | broken))
+
+$(BUILD_DIR):
+	mkdir -p $@
+
+clean:
+	rm -rf $(BUILD_DIR)

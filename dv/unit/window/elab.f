@@ -1,0 +1,3 @@
+rtl/fme_pkg.sv
+-f rtl/fme_common.f
+-f rtl/window/fme_window.f

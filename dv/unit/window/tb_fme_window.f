@@ -1,0 +1,5 @@
+rtl/fme_pkg.sv
+-f rtl/fme_common.f
+-f rtl/window/fme_window.f
+-f dv/unit/window/checkers.f
+dv/unit/window/tb_fme_window.sv

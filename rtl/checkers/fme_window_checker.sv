@@ -1,0 +1,271 @@
+`ifndef SYNTHESIS
+module fme_window_checker
+  import fme_pkg::*;
+  import fme_window_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           job_win_pic_valid,
+    input logic                                           job_win_pic_ready,
+    input logic          [   SLOT_W-1:0]                  job_win_pic_slot,
+    input logic          [REF_COUNT-1:0]                  win_me_coarse_ready,
+    input logic          [REF_COUNT-1:0]                  win_me_fine_ready,
+    input logic                                           win_me_colmv_ready,
+    input mv_t           [REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv,
+    input logic                                           me_win_ctu_done,
+    input logic                                           me_win_full_req_valid,
+    // requests and beats are watched a few fields at a time
+    /* verilator lint_off UNUSEDSIGNAL */
+    input win_full_req_t                                  me_win_full_req,
+    input logic                                           me_win_dec_req_valid,
+    input win_dec_req_t                                   me_win_dec_req,
+    input logic                                           win_rd_full_req_valid,
+    input logic                                           win_rd_full_req_ready,
+    input rd_req_t                                        win_rd_full_req,
+    input logic                                           win_rd_full_beat_valid,
+    input rd_beat_t                                       win_rd_full_beat,
+    input logic                                           win_rd_dec_req_valid,
+    input logic                                           win_rd_dec_req_ready,
+    input rd_req_t                                        win_rd_dec_req,
+    input logic                                           win_rd_dec_beat_valid,
+    input rd_beat_t                                       win_rd_dec_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                           win_job_err_valid,
+    input logic                                           head_loaded_q,
+    input logic                                           head_at_limit,
+    input logic                                           head_colmv_use_q,
+    input seq_t                                           head_seq_q,
+    input seq_t                                           tail_seq_q,
+    input logic          [REF_COUNT-1:0]                  full_push_valid,
+    input logic          [REF_COUNT-1:0]                  full_push_room,
+    input logic          [REF_COUNT-1:0]                  dec_tile_valid,
+    input logic          [REF_COUNT-1:0]                  dec_tile_room
+);
+
+  // bursts of this unit, the most that the buffer credits allow on each client
+  localparam int FULL_BURSTS_MAX = REF_COUNT * FULL_BUFFER_BEATS / BURST_BEATS_MAX;
+  localparam int DEC_BURSTS_MAX = REF_COUNT * DEC_BUFFER_TILES + 2;
+
+  int unsigned full_outstanding_q;
+  int unsigned dec_outstanding_q;
+  int unsigned full_beat_q;
+  int unsigned dec_beat_q;
+  logic full_fire;
+  logic dec_fire;
+  logic colmv_any_valid;
+
+  assign full_fire = win_rd_full_req_valid && win_rd_full_req_ready;
+  assign dec_fire  = win_rd_dec_req_valid && win_rd_dec_req_ready;
+
+  always_comb begin
+    colmv_any_valid = 1'b0;
+    for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+      for (int block = 0; block < BLOCK_COUNT; block++) begin
+        colmv_any_valid |= win_me_colmv[ref_index][block].valid;
+      end
+    end
+  end
+
+  // own count of bursts and beats on each client
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_outstanding_q <= 0;
+      dec_outstanding_q <= 0;
+      full_beat_q <= 0;
+      dec_beat_q <= 0;
+    end else begin
+      full_outstanding_q <= full_outstanding_q + 32'(full_fire) -
+          32'(win_rd_full_beat_valid && win_rd_full_beat.last);
+      dec_outstanding_q <= dec_outstanding_q + 32'(dec_fire) -
+          32'(win_rd_dec_beat_valid && win_rd_dec_beat.last);
+      if (win_rd_full_beat_valid) begin
+        full_beat_q <= win_rd_full_beat.last ? 0 : full_beat_q + 1;
+      end
+      if (win_rd_dec_beat_valid) begin
+        dec_beat_q <= win_rd_dec_beat.last ? 0 : dec_beat_q + 1;
+      end
+    end
+  end
+
+  // The lint tool takes the reset in disable iff for a synchronous use of an asynchronous
+  // reset. The warning is waived here because checkers are never synthesized.
+  // verilator lint_off SYNCASYNCNET
+
+  default clocking checker_clock @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // read requests to the manager
+  window_full_req_held_a :
+  assert property (win_rd_full_req_valid && !win_rd_full_req_ready |=>
+                   win_rd_full_req_valid && $stable(
+      win_rd_full_req
+  ))
+  else $error("window: full-resolution request changed while stalled");
+
+  window_dec_req_held_a :
+  assert property (win_rd_dec_req_valid && !win_rd_dec_req_ready |=>
+                   win_rd_dec_req_valid && $stable(
+      win_rd_dec_req
+  ))
+  else $error("window: decimated request changed while stalled");
+
+  window_full_req_shape_a :
+  assert property (win_rd_full_req_valid |->
+                   win_rd_full_req.len == BURST_LEN_W'(BURST_BEATS_MAX - 1) &&
+                   win_rd_full_req.addr[8:0] == '0)
+  else $error("window: full-resolution burst not one aligned 512-byte block");
+
+  window_dec_req_shape_a :
+  assert property (win_rd_dec_req_valid |->
+                   win_rd_dec_req.len == BURST_LEN_W'(BURST_BEATS_MAX - 1) &&
+                   win_rd_dec_req.addr[8:0] == '0)
+  else $error("window: decimated burst not one aligned 512-byte block");
+
+  // returned beats
+  window_full_beat_expected_a :
+  assert property (win_rd_full_beat_valid |-> full_outstanding_q != 0 || full_fire)
+  else $error("window: full-resolution beat without a request");
+
+  window_dec_beat_expected_a :
+  assert property (win_rd_dec_beat_valid |-> dec_outstanding_q != 0 || dec_fire)
+  else $error("window: decimated beat without a request");
+
+  window_full_beat_last_a :
+  assert property (win_rd_full_beat_valid |->
+                   win_rd_full_beat.last == (full_beat_q == BURST_BEATS_MAX - 1))
+  else $error("window: full-resolution burst not 16 beats");
+
+  window_dec_beat_last_a :
+  assert property (win_rd_dec_beat_valid |->
+                   win_rd_dec_beat.last == (dec_beat_q == BURST_BEATS_MAX - 1))
+  else $error("window: decimated burst not 16 beats");
+
+  window_full_outstanding_a :
+  assert property (full_outstanding_q <= FULL_BURSTS_MAX)
+  else $error("window: %0d full-resolution bursts outstanding", full_outstanding_q);
+
+  window_dec_outstanding_a :
+  assert property (dec_outstanding_q <= DEC_BURSTS_MAX)
+  else $error("window: %0d decimated bursts outstanding", dec_outstanding_q);
+
+  // landing room reserved before issue
+  window_full_room_a :
+  assert property ((full_push_valid & ~full_push_room) == '0)
+  else $error("window: full-resolution beat landed on a full write buffer");
+
+  window_dec_room_a :
+  assert property ((dec_tile_valid & ~dec_tile_room) == '0)
+  else $error("window: decimated beat landed on a tile still being written");
+
+  // picture queue
+  window_pic_held_a :
+  assert property (job_win_pic_valid && !job_win_pic_ready |=> job_win_pic_valid && $stable(
+      job_win_pic_slot
+  ))
+  else $error("window: picture beat changed while stalled");
+
+  window_queue_depth_a :
+  assert property (seq_t'(tail_seq_q - head_seq_q) <= seq_t'(QUEUE_DEPTH))
+  else $error("window: picture queue past its depth");
+
+  // head CTU
+  window_ready_head_a :
+  assert property ((|win_me_coarse_ready || |win_me_fine_ready || win_me_colmv_ready) |->
+                   head_loaded_q)
+  else $error("window: ready without a head CTU");
+
+  window_colmv_valid_a :
+  assert property (colmv_any_valid |-> head_colmv_use_q)
+  else $error("window: co-located vector valid for a picture without the field");
+
+  window_done_head_a :
+  assert property (me_win_ctu_done |-> head_loaded_q && !head_at_limit)
+  else $error("window: CTU done without a head CTU");
+
+  window_full_read_ready_a :
+  assert property (me_win_full_req_valid |-> win_me_fine_ready[me_win_full_req.ref_sel])
+  else $error("window: full-resolution read before the window is resident");
+
+  window_dec_read_ready_a :
+  assert property (me_win_dec_req_valid |-> win_me_coarse_ready[me_win_dec_req.ref_sel])
+  else $error("window: decimated read before the window is resident");
+
+  // landed data stays landed, so a ready bit holds until the CTU is done
+  window_coarse_held_a :
+  assert property ((|win_me_coarse_ready) && !me_win_ctu_done && !head_at_limit |=>
+                   (win_me_coarse_ready & $past(
+      win_me_coarse_ready
+  )) == $past(
+      win_me_coarse_ready
+  ))
+  else $error("window: coarse ready dropped before the CTU was done");
+
+  window_fine_held_a :
+  assert property ((|win_me_fine_ready) && !me_win_ctu_done && !head_at_limit |=>
+                   (win_me_fine_ready & $past(
+      win_me_fine_ready
+  )) == $past(
+      win_me_fine_ready
+  ))
+  else $error("window: fine ready dropped before the CTU was done");
+
+  window_colmv_held_a :
+  assert property (win_me_colmv_ready && !me_win_ctu_done && !head_at_limit |=>
+                   win_me_colmv_ready && $stable(
+      win_me_colmv
+  ))
+  else $error("window: co-located field changed before the CTU was done");
+
+  window_err_known_a :
+  assert property (!$isunknown(win_job_err_valid))
+  else $error("window: unknown error pulse");
+
+  window_full_stall_c :
+  cover property (win_rd_full_req_valid && !win_rd_full_req_ready);
+
+  window_ready_after_done_c :
+  cover property (me_win_ctu_done ##1 (&win_me_fine_ready));
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind fme_window fme_window_checker u_fme_window_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_win_pic_valid(job_win_pic_valid),
+    .job_win_pic_ready(job_win_pic_ready),
+    .job_win_pic_slot(job_win_pic_slot),
+    .win_me_coarse_ready(win_me_coarse_ready),
+    .win_me_fine_ready(win_me_fine_ready),
+    .win_me_colmv_ready(win_me_colmv_ready),
+    .win_me_colmv(win_me_colmv),
+    .me_win_ctu_done(me_win_ctu_done),
+    .me_win_full_req_valid(me_win_full_req_valid),
+    .me_win_full_req(me_win_full_req),
+    .me_win_dec_req_valid(me_win_dec_req_valid),
+    .me_win_dec_req(me_win_dec_req),
+    .win_rd_full_req_valid(win_rd_full_req_valid),
+    .win_rd_full_req_ready(win_rd_full_req_ready),
+    .win_rd_full_req(win_rd_full_req),
+    .win_rd_full_beat_valid(win_rd_full_beat_valid),
+    .win_rd_full_beat(win_rd_full_beat),
+    .win_rd_dec_req_valid(win_rd_dec_req_valid),
+    .win_rd_dec_req_ready(win_rd_dec_req_ready),
+    .win_rd_dec_req(win_rd_dec_req),
+    .win_rd_dec_beat_valid(win_rd_dec_beat_valid),
+    .win_rd_dec_beat(win_rd_dec_beat),
+    .win_job_err_valid(win_job_err_valid),
+    .head_loaded_q(head_loaded_q),
+    .head_at_limit(head_at_limit),
+    .head_colmv_use_q(head_colmv_use_q),
+    .head_seq_q(head_seq_q),
+    .tail_seq_q(tail_seq_q),
+    .full_push_valid(full_push_valid),
+    .full_push_room(full_push_room),
+    .dec_tile_valid(dec_tile_valid),
+    .dec_tile_room(dec_tile_room)
+);
+`endif

@@ -1,0 +1,240 @@
+module fme_window_colmv
+  import fme_pkg::*;
+  import fme_window_pkg::*;
+(
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  slot_t       [ SLOT_COUNT-1:0]                  job_slot_cfg,
+    input  slot_state_t [ SLOT_COUNT-1:0]                  job_slot_state,
+    input  logic        [QUEUE_DEPTH-1:0][     SLOT_W-1:0] queue_slot,
+    input  logic        [QUEUE_DEPTH-1:0]                  queue_dep_ended,
+    input  seq_t                                           head_seq,
+    input  logic        [CTU_COUNT_W-1:0]                  head_idx,
+    input  seq_t                                           tail_seq,
+    input  logic                                           head_colmv_use,
+    input  logic                                           head_done,
+    output logic                                           colmv_req_valid,
+    input  logic                                           colmv_req_taken,
+    output rd_req_t                                        colmv_req,
+    output fill_burst_t                                    colmv_burst,
+    input  logic                                           colmv_beat_valid,
+    input  logic                                           colmv_beat_entry,
+    input  logic        [            3:0]                  colmv_beat_index,
+    input  logic        [ AXI_DATA_W-1:0]                  colmv_beat_data,
+    output logic                                           colmv_head_ready,
+    output logic                                           colmv_next_ready,
+    output mv_t         [  REF_COUNT-1:0][BLOCK_COUNT-1:0] colmv_head
+);
+
+  localparam int ENTRIES = 2;
+  localparam int BEAT_BLOCKS = BLOCK_COUNT / MFIELD_BEATS;
+  localparam int BEAT_VALUES = BEAT_BLOCKS * REF_COUNT * 2;
+  localparam int BEAT_W = BEAT_VALUES * MV_W;
+
+  typedef enum logic [1:0] {
+    COLMV_IDLE,
+    COLMV_LOAD,
+    COLMV_RUN
+  } colmv_state_e;
+
+  typedef struct packed {
+    seq_t                   seq;
+    logic [CTU_INDEX_W-1:0] index;
+  } colmv_tag_t;
+
+  colmv_state_e colmv_state_q;
+  seq_t colmv_seq_q;
+  logic [SLOT_W-1:0] colmv_slot_q;
+  logic [CTU_COUNT_W-1:0] colmv_index_q;
+  logic [CTU_COUNT_W-1:0] colmv_count_q;
+  axi_addr_t colmv_addr_q;
+  logic colmv_dep_q;
+  logic [SLOT_W-1:0] colmv_dep_slot_q;
+  logic colmv_req_valid_q;
+  rd_req_t colmv_req_q;
+  fill_burst_t colmv_burst_q;
+
+  logic [ENTRIES-1:0] entry_valid_q;
+  logic [ENTRIES-1:0] entry_done_q;
+  colmv_tag_t [ENTRIES-1:0] entry_tag_q;
+  logic [ENTRIES-1:0][MFIELD_BEATS-1:0][BEAT_W-1:0] entry_data_q;
+  logic entry_write_q;
+  logic entry_read_q;
+
+  // slot and state are read a few fields at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t colmv_cfg;
+  slot_state_t colmv_dep_state;
+  slot_state_t colmv_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic colmv_has_pic;
+  logic colmv_behind;
+  logic colmv_dep_ok;
+  logic colmv_in_limit;
+  logic colmv_raise;
+  logic entry_stale;
+  logic entry_pop;
+
+  assign colmv_cfg = job_slot_cfg[colmv_slot_q];
+  assign colmv_state = job_slot_state[colmv_slot_q];
+  assign colmv_dep_state = job_slot_state[colmv_dep_slot_q];
+  assign colmv_has_pic = (colmv_seq_q != tail_seq);
+  assign colmv_behind = seq_before(colmv_seq_q, head_seq);
+  assign colmv_in_limit = (colmv_index_q < colmv_count_q) &&
+      (colmv_index_q < colmv_state.ctu_limit);
+  assign colmv_dep_ok = !colmv_dep_q || queue_dep_ended[colmv_seq_q[QUEUE_INDEX_W-1:0]] ||
+      colmv_dep_state.ended || (colmv_dep_state.ctus_acked > colmv_index_q);
+  assign colmv_raise = (colmv_state_q == COLMV_RUN) && !colmv_req_valid_q && !colmv_behind &&
+      colmv_in_limit && !entry_valid_q[entry_write_q] && colmv_dep_ok;
+
+  // walker over the CTUs of pictures that use the field
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      colmv_state_q <= COLMV_IDLE;
+      colmv_seq_q <= '0;
+      colmv_slot_q <= '0;
+      colmv_index_q <= '0;
+      colmv_count_q <= '0;
+      colmv_addr_q <= '0;
+      colmv_dep_q <= 1'b0;
+      colmv_dep_slot_q <= '0;
+      colmv_req_valid_q <= 1'b0;
+      colmv_req_q <= '0;
+      colmv_burst_q <= '0;
+    end else begin
+      unique case (colmv_state_q)
+        COLMV_IDLE: begin
+          if (colmv_has_pic) begin
+            if (colmv_behind) begin
+              colmv_seq_q <= colmv_seq_q + 1'b1;
+            end else begin
+              colmv_slot_q  <= queue_slot[colmv_seq_q[QUEUE_INDEX_W-1:0]];
+              colmv_state_q <= COLMV_LOAD;
+            end
+          end
+        end
+
+        COLMV_LOAD: begin
+          colmv_index_q <= '0;
+          colmv_count_q <= colmv_cfg.ctu_count;
+          colmv_addr_q <= colmv_cfg.colmv_addr;
+          colmv_dep_q <= colmv_cfg.dep_valid && colmv_cfg.dep_colmv;
+          colmv_dep_slot_q <= colmv_cfg.dep_slot;
+          if (colmv_cfg.colmv_use) begin
+            colmv_state_q <= COLMV_RUN;
+          end else begin
+            colmv_seq_q   <= colmv_seq_q + 1'b1;
+            colmv_state_q <= COLMV_IDLE;
+          end
+        end
+
+        COLMV_RUN: begin
+          if (colmv_req_valid_q) begin
+            if (colmv_req_taken) begin
+              colmv_req_valid_q <= 1'b0;
+              colmv_index_q <= colmv_index_q + 1'b1;
+              colmv_addr_q <= colmv_addr_q + axi_addr_t'(MFIELD_CTU_BYTES);
+            end
+          end else if (colmv_behind || !colmv_in_limit) begin
+            colmv_seq_q   <= colmv_seq_q + 1'b1;
+            colmv_state_q <= COLMV_IDLE;
+          end else if (colmv_raise) begin
+            colmv_req_valid_q <= 1'b1;
+            colmv_req_q.addr <= colmv_addr_q;
+            colmv_req_q.len <= BURST_LEN_W'(MFIELD_BEATS - 1);
+            colmv_burst_q <= '{
+                slot: colmv_slot_q,
+                ref_sel: 1'b0,
+                colmv: 1'b1,
+                entry: entry_write_q,
+                pos: '0,
+                col: '0,
+                words: '0,
+                item_end: 1'b1
+            };
+          end
+        end
+
+        default: colmv_state_q <= COLMV_IDLE;
+      endcase
+    end
+  end
+
+  // entries, oldest first
+  assign entry_stale = seq_before(
+      entry_tag_q[entry_read_q].seq, head_seq
+  ) || ((entry_tag_q[entry_read_q].seq == head_seq) &&
+        (CTU_COUNT_W'(entry_tag_q[entry_read_q].index) < head_idx));
+  assign entry_pop = entry_valid_q[entry_read_q] && entry_done_q[entry_read_q] &&
+      (entry_stale || (head_done && head_colmv_use));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+      entry_done_q  <= '0;
+      entry_tag_q   <= '0;
+      entry_write_q <= 1'b0;
+      entry_read_q  <= 1'b0;
+    end else begin
+      if (colmv_req_valid_q && colmv_req_taken) begin
+        entry_valid_q[entry_write_q] <= 1'b1;
+        entry_done_q[entry_write_q] <= 1'b0;
+        entry_tag_q[entry_write_q] <= '{seq: colmv_seq_q, index: colmv_index_q[CTU_INDEX_W-1:0]};
+        entry_write_q <= !entry_write_q;
+      end
+      if (colmv_beat_valid && (colmv_beat_index == 4'hf)) begin
+        entry_done_q[colmv_beat_entry] <= 1'b1;
+      end
+      if (entry_pop) begin
+        entry_valid_q[entry_read_q] <= 1'b0;
+        entry_read_q <= !entry_read_q;
+      end
+    end
+  end
+
+  // saturate each 16-bit component on arrival
+  always_ff @(posedge clk) begin
+    if (colmv_beat_valid) begin
+      for (int value = 0; value < BEAT_VALUES; value++) begin
+        logic signed [15:0] component;
+        component = colmv_beat_data[value*16+:16];
+        if (component > 16'sd511) begin
+          entry_data_q[colmv_beat_entry][colmv_beat_index][value*MV_W+:MV_W] <= 10'sd511;
+        end else if (component < -16'sd512) begin
+          entry_data_q[colmv_beat_entry][colmv_beat_index][value*MV_W+:MV_W] <= -10'sd512;
+        end else begin
+          entry_data_q[colmv_beat_entry][colmv_beat_index][value*MV_W+:MV_W] <= component[MV_W-1:0];
+        end
+      end
+    end
+  end
+
+  // head view
+  assign colmv_head_ready = !head_colmv_use || (entry_valid_q[entry_read_q] &&
+      entry_done_q[entry_read_q] && (entry_tag_q[entry_read_q].seq == head_seq) &&
+      (CTU_COUNT_W'(entry_tag_q[entry_read_q].index) == head_idx));
+
+  // the next CTU of the same picture, so that its ready bit follows the done pulse at once
+  assign colmv_next_ready = !head_colmv_use || (entry_valid_q[!entry_read_q] &&
+      entry_done_q[!entry_read_q] && (entry_tag_q[!entry_read_q].seq == head_seq) &&
+      (CTU_COUNT_W'(entry_tag_q[!entry_read_q].index) == head_idx + 1'b1));
+
+  always_comb begin
+    for (int block = 0; block < BLOCK_COUNT; block++) begin
+      for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+        colmv_head[ref_index][block].valid = head_colmv_use;
+        colmv_head[ref_index][block].mvx = head_colmv_use ?
+            entry_data_q[entry_read_q][block/BEAT_BLOCKS]
+                [((block%BEAT_BLOCKS)*4+ref_index*2)*MV_W+:MV_W] : '0;
+        colmv_head[ref_index][block].mvy = head_colmv_use ?
+            entry_data_q[entry_read_q][block/BEAT_BLOCKS]
+                [((block%BEAT_BLOCKS)*4+ref_index*2+1)*MV_W+:MV_W] : '0;
+      end
+    end
+  end
+
+  assign colmv_req_valid = colmv_req_valid_q;
+  assign colmv_req = colmv_req_q;
+  assign colmv_burst = colmv_burst_q;
+
+endmodule

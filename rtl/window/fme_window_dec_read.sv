@@ -1,0 +1,199 @@
+module fme_window_dec_read
+  import fme_pkg::*;
+  import fme_window_pkg::*;
+(
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic            [PIC_DIM_W-1:0]                pic_width,
+    input  logic            [PIC_DIM_W-1:0]                pic_height,
+    input  logic                                           me_win_dec_req_valid,
+    input  win_dec_req_t                                   me_win_dec_req,
+    output logic            [REF_COUNT-1:0][DEC_BANKS-1:0] read_en,
+    output logic            [          7:0]                read_addr,
+    input  word_t           [REF_COUNT-1:0][DEC_BANKS-1:0] read_data,
+    output win_dec_column_t                                win_me_dec_column
+);
+
+  localparam int D_W = PIC_DIM_W - 1;
+  localparam int SPAN_ROWS = DEC_READ_GROUPS * DEC_GROUP_ROWS;
+  localparam int PICK_ROWS = SPAN_ROWS - DEC_GROUP_ROWS + 1;
+
+  typedef logic [63:0][1:0] slot_table_t;
+
+  // tile row modulo the three ring slots
+  function automatic slot_table_t build_slot_table();
+    slot_table_t table_value;
+    for (int i = 0; i < 64; i++) begin
+      table_value[i] = 2'(i % DEC_TILE_SLOTS);
+    end
+    return table_value;
+  endfunction
+
+  localparam slot_table_t SLOT_TABLE = build_slot_table();
+
+  // stage 1: clamped request
+  logic s1_valid_q;
+  logic s1_ref_q;
+  logic [D_W-2:0] s1_col_q;
+  logic [DEC_BANK_W-1:0] s1_group_q;
+  logic [1:0] s1_sub_q;
+  logic [4:0] s1_top_q;
+  logic [4:0] s1_bottom_q;
+
+  logic signed [D_W-1:0] req_x;
+  logic signed [D_W-1:0] req_y;
+  logic signed [D_W-1:0] req_last_col;
+  logic signed [D_W-1:0] req_last_row;
+  logic [D_W-2:0] req_x_clamped;
+  logic [D_W-2:0] req_y_clamped;
+  logic [D_W-1:0] req_below;
+  logic [5:0] req_ring_row;
+
+  assign req_x = me_win_dec_req.x;
+  assign req_y = me_win_dec_req.y;
+  assign req_last_col = D_W'(pic_width >> 2) - 1'b1;
+  assign req_last_row = D_W'(pic_height >> 2) - 1'b1;
+
+  always_comb begin
+    req_x_clamped = req_x[D_W-2:0];
+    if (req_x < 0) begin
+      req_x_clamped = '0;
+    end else if (req_x > req_last_col) begin
+      req_x_clamped = req_last_col[D_W-2:0];
+    end
+    req_y_clamped = req_y[D_W-2:0];
+    if (req_y < 0) begin
+      req_y_clamped = '0;
+    end else if (req_y > req_last_row) begin
+      req_y_clamped = req_last_row[D_W-2:0];
+    end
+  end
+
+  assign req_below = D_W'(req_last_row) - D_W'(req_y_clamped);
+  assign req_ring_row = {SLOT_TABLE[req_y_clamped[D_W-2:4]], req_y_clamped[3:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_ref_q <= 1'b0;
+      s1_col_q <= '0;
+      s1_group_q <= '0;
+      s1_sub_q <= '0;
+      s1_top_q <= '0;
+      s1_bottom_q <= '0;
+    end else begin
+      s1_valid_q <= me_win_dec_req_valid;
+      if (me_win_dec_req_valid) begin
+        s1_ref_q <= me_win_dec_req.ref_sel;
+        s1_col_q <= req_x_clamped;
+        s1_group_q <= req_ring_row[5:2];
+        s1_sub_q <= req_ring_row[1:0];
+        s1_top_q <= (req_y >= 0) ? '0 :
+            (req_y < -D_W'(DEC_COLUMN_SAMPLES)) ? 5'(DEC_COLUMN_SAMPLES) : 5'(-req_y);
+        s1_bottom_q <= (req_below > D_W'(31)) ? 5'd31 : 5'(req_below);
+      end
+    end
+  end
+
+  // stage 1: the six groups from the first one, all at one column address
+  for (genvar bank = 0; bank < DEC_BANKS; bank++) begin : g_bank
+    logic [DEC_BANK_W:0] distance;
+    assign distance = (5'(bank) >= 5'(s1_group_q)) ? 5'(bank) - 5'(s1_group_q) :
+        5'(bank) + 5'(DEC_BANKS) - 5'(s1_group_q);
+    for (genvar ref_index = 0; ref_index < REF_COUNT; ref_index++) begin : g_ref
+      assign read_en[ref_index][bank] = s1_valid_q && (s1_ref_q == ref_index[0]) &&
+          (distance < 5'(DEC_READ_GROUPS));
+    end
+  end
+
+  assign read_addr = 8'(s1_col_q >> 2);
+
+  logic s2_valid_q;
+  logic s2_ref_q;
+  logic [DEC_READ_GROUPS-1:0][DEC_BANK_W-1:0] s2_slot_bank_q;
+  logic [1:0] s2_sub_q;
+  logic [1:0] s2_col_q;
+  logic [4:0] s2_top_q;
+  logic [4:0] s2_bottom_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_ref_q <= 1'b0;
+      s2_slot_bank_q <= '0;
+      s2_sub_q <= '0;
+      s2_col_q <= '0;
+      s2_top_q <= '0;
+      s2_bottom_q <= '0;
+    end else if (s1_valid_q) begin
+      s2_ref_q <= s1_ref_q;
+      for (int slot = 0; slot < DEC_READ_GROUPS; slot++) begin
+        s2_slot_bank_q[slot] <= (5'(s1_group_q) + 5'(slot) >= 5'(DEC_BANKS)) ?
+            DEC_BANK_W'(5'(s1_group_q) + 5'(slot) - 5'(DEC_BANKS)) :
+            DEC_BANK_W'(5'(s1_group_q) + 5'(slot));
+      end
+      s2_sub_q <= s1_sub_q;
+      s2_col_q <= s1_col_q[1:0];
+      s2_top_q <= s1_top_q;
+      s2_bottom_q <= s1_bottom_q;
+    end
+  end
+
+  // stage 2: pick the column, order the rows, clamp
+  word_t [DEC_BANKS-1:0] s2_data;
+  logic [DEC_BANKS-1:0][DEC_GROUP_ROWS-1:0][SAMPLE_W-1:0] s2_bank_column;
+  logic [SPAN_ROWS-1:0][SAMPLE_W-1:0] s2_span;
+  logic [PICK_ROWS-1:0][SAMPLE_W-1:0] s2_pick;
+  win_dec_column_t s2_column;
+  win_dec_column_t dec_column_q;
+
+  assign s2_data = read_data[s2_ref_q];
+
+  always_comb begin
+    for (int bank = 0; bank < DEC_BANKS; bank++) begin
+      for (int row = 0; row < DEC_GROUP_ROWS; row++) begin
+        s2_bank_column[bank][row] = s2_data[bank][(row*DEC_GROUP_ROWS+int'(s2_col_q))*SAMPLE_W+:SAMPLE_W];
+      end
+    end
+    s2_span = '0;
+    for (int slot = 0; slot < DEC_READ_GROUPS; slot++) begin
+      for (int bank = 0; bank < DEC_BANKS; bank++) begin
+        if (s2_slot_bank_q[slot] == DEC_BANK_W'(bank)) begin
+          s2_span[slot*DEC_GROUP_ROWS+:DEC_GROUP_ROWS] = s2_bank_column[bank];
+        end
+      end
+    end
+    for (int row = 0; row < PICK_ROWS; row++) begin
+      s2_pick[row] = s2_span[row+int'(s2_sub_q)];
+    end
+    for (int i = 0; i < DEC_COLUMN_SAMPLES; i++) begin
+      logic [4:0] offset;
+      offset = (5'(i) > s2_top_q) ? 5'(i) - s2_top_q : '0;
+      if (offset > s2_bottom_q) begin
+        offset = s2_bottom_q;
+      end
+      s2_column[i] = s2_pick[0];
+      for (int row = 1; row < DEC_COLUMN_SAMPLES; row++) begin
+        if (offset == 5'(row)) begin
+          s2_column[i] = s2_pick[row];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      dec_column_q <= s2_column;
+    end
+  end
+
+  assign win_me_dec_column = dec_column_q;
+
+endmodule

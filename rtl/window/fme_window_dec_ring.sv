@@ -1,0 +1,150 @@
+module fme_window_dec_ring
+  import fme_pkg::*;
+  import fme_window_pkg::*;
+#(
+    parameter int MAX_WIDTH = 3840
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        ring_beat_valid,
+    input  logic        [          3:0] ring_beat_index,
+    input  word_t                       ring_beat,
+    // placement fields only, the rest belongs to the other clients
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fill_burst_t                 ring_burst,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [DEC_BANKS-1:0] ring_rd_en,
+    input  logic        [          7:0] ring_rd_addr,
+    output word_t       [DEC_BANKS-1:0] ring_rd_data,
+    output logic                        ring_room,
+    output logic                        ring_tile_done,
+    output logic                        ring_item_landed
+);
+
+  localparam int BANK_DEPTH = MAX_WIDTH / WORD_SAMPLES;
+  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int TILE_BEATS = DEC_TILE;
+  localparam int GROUPS = DEC_TILE / DEC_GROUP_ROWS;
+
+  typedef struct packed {
+    logic [1:0] pos;
+    coord_t     col;
+    logic       item_end;
+  } tile_info_t;
+
+  word_t [DEC_BUFFER_TILES-1:0][TILE_BEATS-1:0] tile_q;
+  tile_info_t [DEC_BUFFER_TILES-1:0] tile_info_q;
+  logic [DEC_BUFFER_TILES-1:0] tile_full_q;
+  logic tile_write_q;
+  logic tile_read_q;
+  logic [GROUPS-1:0][2:0] group_count_q;
+
+  logic tile_ready;
+  tile_info_t tile_head;
+  logic [GROUPS-1:0] group_write;
+  logic [GROUPS-1:0] group_left;
+  logic [GROUPS-1:0][DEC_BANK_W-1:0] group_bank;
+  word_t [GROUPS-1:0] group_word;
+
+  // beats of one burst fill one tile entry in order
+  always_ff @(posedge clk) begin
+    if (ring_beat_valid) begin
+      tile_q[tile_write_q][ring_beat_index] <= ring_beat;
+      if (ring_beat_index == '0) begin
+        tile_info_q[tile_write_q] <= '{
+            pos: ring_burst.pos[1:0],
+            col: ring_burst.col,
+            item_end: ring_burst.item_end
+        };
+      end
+    end
+  end
+
+  assign tile_ready = tile_full_q[tile_read_q];
+  assign ring_room  = !tile_full_q[tile_write_q];
+  assign tile_head  = tile_info_q[tile_read_q];
+
+  // one word of four rows by four columns a group per cycle, each group its own bank
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_bank[group]  = DEC_BANK_W'({tile_head.pos, 2'(group)});
+      group_left[group]  = (group_count_q[group] != 3'd4);
+      group_write[group] = tile_ready && group_left[group];
+      for (int bank = 0; bank < DEC_BANKS; bank++) begin
+        if ((group_bank[group] == DEC_BANK_W'(bank)) && ring_rd_en[bank]) begin
+          group_write[group] = 1'b0;
+        end
+      end
+      for (int row = 0; row < DEC_GROUP_ROWS; row++) begin
+        for (int col = 0; col < 4; col++) begin
+          group_word[group][(row*4+col)*SAMPLE_W+:SAMPLE_W] =
+              tile_q[tile_read_q][group*DEC_GROUP_ROWS+row]
+                  [(int'(group_count_q[group][1:0])*4+col)*SAMPLE_W+:SAMPLE_W];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ring_tile_done = tile_ready;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_left[group] && !(group_write[group] && (group_count_q[group] == 3'd3))) begin
+        ring_tile_done = 1'b0;
+      end
+    end
+  end
+  assign ring_item_landed = ring_tile_done && tile_head.item_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_full_q   <= '0;
+      tile_write_q  <= 1'b0;
+      tile_read_q   <= 1'b0;
+      group_count_q <= '0;
+    end else begin
+      if (ring_beat_valid && (ring_beat_index == 4'hf)) begin
+        tile_full_q[tile_write_q] <= 1'b1;
+        tile_write_q <= !tile_write_q;
+      end
+      if (ring_tile_done) begin
+        tile_full_q[tile_read_q] <= 1'b0;
+        tile_read_q <= !tile_read_q;
+        group_count_q <= '0;
+      end else begin
+        for (int group = 0; group < GROUPS; group++) begin
+          if (group_write[group]) begin
+            group_count_q[group] <= group_count_q[group] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // banks
+  for (genvar bank = 0; bank < DEC_BANKS; bank++) begin : g_bank
+    localparam int GROUP = bank % GROUPS;
+    logic bank_write;
+    logic [BANK_ADDR_W-1:0] bank_addr;
+
+    assign bank_write = group_write[GROUP] && (group_bank[GROUP] == DEC_BANK_W'(bank));
+    assign bank_addr = bank_write ?
+        BANK_ADDR_W'({tile_head.col, group_count_q[GROUP][1:0]}) : BANK_ADDR_W'(ring_rd_addr);
+
+    fme_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk(clk),
+        .ram_en_i(ring_rd_en[bank] || bank_write),
+        .ram_we_i(bank_write),
+        .ram_addr_i(bank_addr),
+        .ram_wdata_i(group_word[GROUP]),
+        .ram_rdata_o(ring_rd_data[bank])
+    );
+  end
+
+  // the top address bit is spare in the small build
+  logic unused_ring;
+  assign unused_ring = ^ring_rd_addr;
+
+endmodule

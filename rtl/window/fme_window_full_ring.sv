@@ -1,0 +1,120 @@
+module fme_window_full_ring
+  import fme_pkg::*;
+  import fme_window_pkg::*;
+#(
+    parameter int MAX_WIDTH = 3840
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               ring_push_valid,
+    input  full_write_t                        ring_push,
+    input  logic        [FULL_BANKS-1:0]       ring_rd_en,
+    input  logic        [FULL_BANKS-1:0][12:0] ring_rd_addr,
+    output word_t       [FULL_BANKS-1:0]       ring_rd_data,
+    output logic                               ring_push_room,
+    output logic                               ring_drain,
+    output logic                               ring_item_landed
+);
+
+  localparam int BANK_WORDS = MAX_WIDTH / WORD_SAMPLES / FULL_BANKS;
+  localparam int BANK_DEPTH = FULL_RING_ROWS * BANK_WORDS;
+  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int CountWidth = $clog2(FULL_BUFFER_BEATS + 1);
+  localparam int BufferAddrWidth = $clog2(FULL_BUFFER_BEATS);
+
+  logic [BufferAddrWidth-1:0] buffer_write_q;
+  logic [BufferAddrWidth-1:0] buffer_read_q;
+  logic [CountWidth-1:0] buffer_count_q;
+  logic buffer_read;
+  logic buffer_out_valid_q;
+  full_write_t buffer_out;
+  logic head_move;
+  logic head_valid_q;
+  full_write_t head_q;
+
+  // the buffer pointers wrap on their own
+  if ((FULL_BUFFER_BEATS & (FULL_BUFFER_BEATS - 1)) != 0) begin : g_depth_check
+    $error("write buffer depth %0d is not a power of two", FULL_BUFFER_BEATS);
+  end
+
+  // Beats wait in a register file until their bank is not being read. The beat after the
+  // head waits in its output register, so that the macro's output stays off the RAM address
+  // path. The credits of the walker keep the buffer from overflowing.
+  fme_ram_1r1w #(
+      .DEPTH(FULL_BUFFER_BEATS),
+      .WIDTH($bits(full_write_t))
+  ) u_write_buffer (
+      .clk(clk),
+      .ram_rd_en_i(buffer_read),
+      .ram_rd_addr_i(buffer_read_q),
+      .ram_rd_data_o(buffer_out),
+      .ram_wr_en_i(ring_push_valid),
+      .ram_wr_addr_i(buffer_write_q),
+      .ram_wr_data_i(ring_push)
+  );
+
+  assign ring_push_room = (buffer_count_q != CountWidth'(FULL_BUFFER_BEATS));
+  assign ring_drain = head_valid_q && !ring_rd_en[head_q.bank];
+  assign ring_item_landed = ring_drain && head_q.item_end;
+  assign head_move = buffer_out_valid_q && (!head_valid_q || ring_drain);
+  assign buffer_read = (buffer_count_q != '0) && (!buffer_out_valid_q || head_move);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_write_q <= '0;
+      buffer_read_q <= '0;
+      buffer_count_q <= '0;
+      buffer_out_valid_q <= 1'b0;
+      head_valid_q <= 1'b0;
+    end else begin
+      if (ring_push_valid) begin
+        buffer_write_q <= buffer_write_q + 1'b1;
+      end
+      if (buffer_read) begin
+        buffer_read_q <= buffer_read_q + 1'b1;
+      end
+      if (ring_push_valid != buffer_read) begin
+        buffer_count_q <= ring_push_valid ? buffer_count_q + 1'b1 : buffer_count_q - 1'b1;
+      end
+      if (buffer_read) begin
+        buffer_out_valid_q <= 1'b1;
+      end else if (head_move) begin
+        buffer_out_valid_q <= 1'b0;
+      end
+      if (head_move) begin
+        head_valid_q <= 1'b1;
+      end else if (ring_drain) begin
+        head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_move) begin
+      head_q <= buffer_out;
+    end
+  end
+
+  // banks
+  for (genvar bank = 0; bank < FULL_BANKS; bank++) begin : g_bank
+    logic bank_write;
+    logic [BANK_ADDR_W-1:0] bank_addr;
+
+    assign bank_write = ring_drain && (head_q.bank == FULL_BANK_W'(bank));
+    assign bank_addr  = bank_write ? BANK_ADDR_W'(head_q.addr) : BANK_ADDR_W'(ring_rd_addr[bank]);
+
+    fme_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk(clk),
+        .ram_en_i(ring_rd_en[bank] || bank_write),
+        .ram_we_i(bank_write),
+        .ram_addr_i(bank_addr),
+        .ram_wdata_i(head_q.data),
+        .ram_rdata_o(ring_rd_data[bank])
+    );
+  end
+
+
+endmodule

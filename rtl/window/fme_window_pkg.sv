@@ -1,0 +1,94 @@
+package fme_window_pkg;
+
+  import fme_pkg::*;
+
+  // picture queue
+  localparam int SEQ_W = 4;
+  localparam int QUEUE_DEPTH = SLOT_COUNT;
+  localparam int QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
+
+  // full-resolution ring
+  localparam int FULL_RING_ROWS = 200;
+  localparam int FULL_RING_UNITS = FULL_RING_ROWS / 4;
+  localparam int FULL_ROW_W = 8;
+  localparam int FULL_BANKS = 8;
+  localparam int FULL_BANK_W = 3;
+  localparam int FULL_READ_WORDS = 6;
+  localparam int WORD_SAMPLES = 16;
+  localparam int WORD_W = WORD_SAMPLES * SAMPLE_W;
+  localparam int FULL_LEFT_REACH = FULL_ROW_SAMPLES - 1;
+  localparam int FULL_BUFFER_BEATS = 64;
+
+  // decimated ring, words of four columns by four rows
+  localparam int DEC_RING_ROWS = 48;
+  localparam int DEC_GROUP_ROWS = 4;
+  localparam int DEC_BANKS = DEC_RING_ROWS / DEC_GROUP_ROWS;
+  localparam int DEC_BANK_W = 4;
+  localparam int DEC_READ_GROUPS = 6;
+  localparam int DEC_TILE_SLOTS = 3;
+  localparam int DEC_BUFFER_TILES = 2;
+
+  // fill order reach, in CTU columns either side
+  localparam int FULL_GATE_REACH = 3;
+  localparam int DEC_GATE_REACH = 2;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [CTU_COORD_W-1:0] coord_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // one item of a ring's fill order, or the last one known written
+  typedef struct packed {
+    logic   valid;
+    seq_t   seq;
+    coord_t step;
+    coord_t col;
+  } fill_pos_t;
+
+  // what the landing side needs to place the beats of one burst
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              ref_sel;
+    logic              colmv;
+    logic              entry;
+    logic [5:0]        pos;
+    coord_t            col;
+    logic [2:0]        words;
+    logic              item_end;
+  } fill_burst_t;
+
+  // one full-resolution word waiting for its bank
+  typedef struct packed {
+    word_t                  data;
+    logic [FULL_BANK_W-1:0] bank;
+    logic [12:0]            addr;
+    logic                   item_end;
+  } full_write_t;
+
+  // a strictly before b, for sequence numbers less than half the range apart
+  function automatic logic seq_before(seq_t a, seq_t b);
+    seq_t distance;
+    distance = b - a;
+    return (distance != '0) && !distance[SEQ_W-1];
+  endfunction
+
+  // position a at or past position b in fill order
+  function automatic logic pos_covers(fill_pos_t a, fill_pos_t b);
+    if (!a.valid || !b.valid) begin
+      return 1'b0;
+    end
+    if (a.seq != b.seq) begin
+      return seq_before(b.seq, a.seq);
+    end
+    return (a.step > b.step) || ((a.step == b.step) && (a.col >= b.col));
+  endfunction
+
+  // ten significant bits of each 16-bit sample of a beat
+  function automatic word_t beat_samples(logic [AXI_DATA_W-1:0] data);
+    word_t samples;
+    for (int i = 0; i < WORD_SAMPLES; i++) begin
+      samples[i*SAMPLE_W+:SAMPLE_W] = data[i*16+:SAMPLE_W];
+    end
+    return samples;
+  endfunction
+
+endpackage

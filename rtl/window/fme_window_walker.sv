@@ -1,0 +1,403 @@
+module fme_window_walker
+  import fme_pkg::*;
+  import fme_window_pkg::*;
+#(
+    parameter  bit DECIMATED   = 1'b0,
+    parameter  bit REF_INDEX   = 1'b0,
+    parameter  int CREDIT_MAX  = FULL_BUFFER_BEATS,
+    parameter  int CREDIT_COST = BURST_BEATS_MAX,
+    localparam int CreditWidth = $clog2(CREDIT_MAX + 1)
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  slot_t       [ SLOT_COUNT-1:0]             job_slot_cfg,
+    input  slot_state_t [ SLOT_COUNT-1:0]             job_slot_state,
+    input  logic        [QUEUE_DEPTH-1:0][SLOT_W-1:0] queue_slot,
+    input  logic        [QUEUE_DEPTH-1:0]             queue_dep_ended,
+    input  seq_t                                      head_seq,
+    input  logic        [CTU_COUNT_W-1:0]             head_idx,
+    input  seq_t                                      tail_seq,
+    input  logic                                      head_leave,
+    input  seq_t                                      head_leave_seq,
+    output logic                                      walk_req_valid,
+    input  logic                                      walk_req_taken,
+    output rd_req_t                                   walk_req,
+    output fill_burst_t                               walk_burst,
+    input  logic        [            1:0]             walk_credit_release,
+    input  logic                                      walk_item_landed,
+    output fill_pos_t                                 walk_landed
+);
+
+  // unit: four rows of a luma tile, or one decimated tile row
+  localparam int UNIT_FIRST_END = DECIMATED ? 2 : 33;
+  localparam int UNIT_STEP = DECIMATED ? 1 : 16;
+  localparam int RING_UNITS = DECIMATED ? DEC_TILE_SLOTS : FULL_RING_UNITS;
+  localparam int GATE_REACH = DECIMATED ? DEC_GATE_REACH : FULL_GATE_REACH;
+  localparam int COL_SHIFT = DECIMATED ? 9 : 13;
+  localparam int UNIT_W = 10;
+  localparam int TAG_DEPTH = 4;
+
+  typedef enum logic [2:0] {
+    WALK_IDLE,
+    WALK_LOAD,
+    WALK_ITEM,
+    WALK_GATE,
+    WALK_BURST,
+    WALK_NEXT
+  } walk_state_e;
+
+  walk_state_e walk_state_q;
+  seq_t walk_seq_q;
+  logic [SLOT_W-1:0] walk_slot_q;
+  // slot and state are read a few fields at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t walk_cfg;
+  slot_state_t walk_dep_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // picture fields
+  coord_t walk_cols_q;
+  coord_t walk_rows_q;
+  logic [CTU_COUNT_W-1:0] walk_count_q;
+  logic [UNIT_W-1:0] walk_unit_limit_q;
+  logic [8:0] walk_row_words_q;
+  axi_addr_t walk_row_stride_q;
+  logic walk_dep_q;
+  logic [SLOT_W-1:0] walk_dep_slot_q;
+
+  // step and item
+  coord_t walk_step_q;
+  coord_t walk_col_q;
+  logic [UNIT_W-1:0] walk_step_first_q;
+  logic [UNIT_W-1:0] walk_step_end_q;
+  logic [5:0] walk_step_pos_q;
+  axi_addr_t walk_step_addr_q;
+  logic [CTU_COUNT_W-1:0] walk_step_index_q;
+  logic [CTU_COUNT_W-1:0] walk_gate_base_q;
+  logic [CTU_COUNT_W-1:0] walk_gate_thresh_q;
+  seq_t walk_gate_seq_q;
+  logic walk_gate_free_q;
+  logic [2:0] walk_words_q;
+
+  // burst
+  logic [UNIT_W-1:0] walk_unit_q;
+  logic [UNIT_W-1:0] walk_unit_end_q;
+  logic [5:0] walk_pos_q;
+  axi_addr_t walk_row_addr_q;
+  logic [CTU_COUNT_W-1:0] walk_row_index_q;
+  logic walk_req_valid_q;
+  rd_req_t walk_req_q;
+  fill_burst_t walk_burst_q;
+
+  // previous picture that used this ring
+  logic prev_active_q;
+  seq_t prev_seq_q;
+  logic [CTU_COUNT_W-1:0] prev_row_start_q;
+  coord_t prev_cols_q;
+
+  // credits and landing
+  logic [CreditWidth-1:0] credit_q;
+  fill_pos_t done_pos_q;
+  fill_pos_t landed_q;
+  fill_pos_t [TAG_DEPTH-1:0] tag_q;
+  logic [1:0] tag_write_q;
+  logic [1:0] tag_read_q;
+
+  logic walk_has_pic;
+  logic walk_behind;
+  logic walk_gate_open;
+  logic walk_dep_ok;
+  logic walk_credit_ok;
+  logic walk_last_unit;
+  logic walk_last_col;
+  logic walk_last_step;
+  logic walk_raise;
+  logic walk_abandon;
+  logic [CTU_COUNT_W-1:0] walk_tile_index;
+  logic [CTU_COUNT_W-1:0] walk_reach_col;
+  logic [CTU_COUNT_W-1:0] prev_reach_col;
+  axi_addr_t walk_burst_addr;
+  logic [6:0] walk_words_left;
+  logic [6:0] walk_step_pos_sum;
+  logic [5:0] walk_step_pos_next;
+
+  assign walk_cfg = job_slot_cfg[walk_slot_q];
+  assign walk_has_pic = (walk_seq_q != tail_seq);
+  assign walk_behind = seq_before(walk_seq_q, head_seq);
+  assign walk_last_unit = (walk_unit_q + 1'b1 == walk_unit_end_q);
+  assign walk_last_col = (walk_col_q + 1'b1 == walk_cols_q);
+  assign walk_last_step = (walk_step_q + 1'b1 == walk_rows_q);
+  assign walk_credit_ok = (credit_q >= CreditWidth'(CREDIT_COST));
+  assign walk_abandon = walk_behind &&
+      ((walk_state_q == WALK_GATE) || ((walk_state_q == WALK_BURST) && !walk_req_valid_q));
+
+  // dependency on the predecessor's output
+  assign walk_dep_state = job_slot_state[walk_dep_slot_q];
+  assign walk_tile_index = walk_row_index_q + CTU_COUNT_W'(walk_col_q);
+  assign walk_dep_ok = !walk_dep_q || queue_dep_ended[walk_seq_q[QUEUE_INDEX_W-1:0]] ||
+      walk_dep_state.ended || (walk_dep_state.ctus_acked > walk_tile_index);
+
+  // fill gate
+  assign walk_gate_open = walk_gate_free_q || seq_before(
+      walk_gate_seq_q, head_seq
+  ) || ((head_seq == walk_gate_seq_q) && (head_idx > walk_gate_thresh_q));
+
+  assign walk_raise = (walk_state_q == WALK_BURST) && !walk_req_valid_q && !walk_behind &&
+      walk_credit_ok && walk_dep_ok;
+
+  // gate reach, clipped to the last column
+  always_comb begin
+    walk_reach_col = CTU_COUNT_W'(walk_col_q) + CTU_COUNT_W'(GATE_REACH);
+    if (walk_reach_col > CTU_COUNT_W'(walk_cols_q) - 1'b1) begin
+      walk_reach_col = CTU_COUNT_W'(walk_cols_q) - 1'b1;
+    end
+    prev_reach_col = CTU_COUNT_W'(walk_col_q) + CTU_COUNT_W'(GATE_REACH);
+    if (prev_reach_col > CTU_COUNT_W'(prev_cols_q) - 1'b1) begin
+      prev_reach_col = CTU_COUNT_W'(prev_cols_q) - 1'b1;
+    end
+  end
+
+  // burst address
+  always_comb begin
+    walk_burst_addr = walk_row_addr_q + (axi_addr_t'(walk_col_q) << COL_SHIFT);
+    if (!DECIMATED) begin
+      walk_burst_addr = walk_burst_addr + (axi_addr_t'(walk_unit_q[3:0]) << 9);
+    end
+  end
+
+  // ring position of the next step, both advances below one ring
+  assign walk_step_pos_sum = 7'(walk_step_pos_q) +
+      ((walk_step_q == '0) ? 7'(UNIT_FIRST_END % RING_UNITS) : 7'(UNIT_STEP % RING_UNITS));
+  assign walk_step_pos_next = (walk_step_pos_sum >= 7'(RING_UNITS)) ?
+      6'(walk_step_pos_sum - 7'(RING_UNITS)) : walk_step_pos_sum[5:0];
+
+  assign walk_words_left = 7'(walk_row_words_q - 9'({walk_col_q, 2'b00}));
+
+  // walker state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_state_q <= WALK_IDLE;
+      walk_seq_q <= '0;
+      walk_slot_q <= '0;
+      walk_cols_q <= '0;
+      walk_rows_q <= '0;
+      walk_count_q <= '0;
+      walk_unit_limit_q <= '0;
+      walk_row_words_q <= '0;
+      walk_row_stride_q <= '0;
+      walk_dep_q <= 1'b0;
+      walk_dep_slot_q <= '0;
+      walk_step_q <= '0;
+      walk_col_q <= '0;
+      walk_step_first_q <= '0;
+      walk_step_end_q <= '0;
+      walk_step_pos_q <= '0;
+      walk_step_addr_q <= '0;
+      walk_step_index_q <= '0;
+      walk_gate_base_q <= '0;
+      walk_gate_thresh_q <= '0;
+      walk_gate_seq_q <= '0;
+      walk_gate_free_q <= 1'b0;
+      walk_words_q <= '0;
+      walk_unit_q <= '0;
+      walk_unit_end_q <= '0;
+      walk_pos_q <= '0;
+      walk_row_addr_q <= '0;
+      walk_row_index_q <= '0;
+      walk_req_valid_q <= 1'b0;
+      walk_req_q <= '0;
+      walk_burst_q <= '0;
+      prev_active_q <= 1'b0;
+      prev_seq_q <= '0;
+      prev_row_start_q <= '0;
+      prev_cols_q <= '0;
+      done_pos_q <= '0;
+    end else begin
+      // the head has left the previous user, so its columns are free
+      if (head_leave && (head_leave_seq == prev_seq_q)) begin
+        prev_active_q <= 1'b0;
+      end
+
+      unique case (walk_state_q)
+        WALK_IDLE: begin
+          if (walk_has_pic) begin
+            if (walk_behind) begin
+              walk_seq_q <= walk_seq_q + 1'b1;
+            end else begin
+              walk_slot_q  <= queue_slot[walk_seq_q[QUEUE_INDEX_W-1:0]];
+              walk_state_q <= WALK_LOAD;
+            end
+          end
+        end
+
+        WALK_LOAD: begin
+          walk_cols_q <= walk_cfg.ctu_cols;
+          walk_rows_q <= walk_cfg.ctu_rows;
+          walk_count_q <= walk_cfg.ctu_count;
+          walk_unit_limit_q <= DECIMATED ? UNIT_W'(walk_cfg.ctu_rows) :
+              UNIT_W'(walk_cfg.cfg.height >> 2);
+          walk_row_words_q <= 9'((walk_cfg.cfg.width + 12'd15) >> 4);
+          walk_row_stride_q <= axi_addr_t'(walk_cfg.ctu_cols) << COL_SHIFT;
+          walk_dep_q <= DECIMATED && walk_cfg.dep_valid && walk_cfg.dep_ref_dec[REF_INDEX];
+          walk_dep_slot_q <= walk_cfg.dep_slot;
+          walk_step_q <= '0;
+          walk_col_q <= '0;
+          walk_step_first_q <= '0;
+          walk_step_end_q <= UNIT_W'(UNIT_FIRST_END);
+          walk_step_pos_q <= '0;
+          walk_step_addr_q <= DECIMATED ? walk_cfg.ref_dec_addr[REF_INDEX] :
+              walk_cfg.ref_luma_addr[REF_INDEX];
+          walk_step_index_q <= '0;
+          walk_gate_base_q <= '0;
+          if (walk_cfg.ref_use[REF_INDEX] && !walk_behind) begin
+            walk_state_q <= WALK_ITEM;
+          end else begin
+            done_pos_q   <= '{valid: 1'b1, seq: walk_seq_q, step: '1, col: '1};
+            walk_seq_q   <= walk_seq_q + 1'b1;
+            walk_state_q <= WALK_IDLE;
+          end
+        end
+
+        WALK_ITEM: begin
+          walk_unit_q <= walk_step_first_q;
+          walk_unit_end_q <= (walk_step_end_q < walk_unit_limit_q) ? walk_step_end_q :
+              walk_unit_limit_q;
+          walk_pos_q <= walk_step_pos_q;
+          walk_row_addr_q <= walk_step_addr_q;
+          walk_row_index_q <= walk_step_index_q;
+          walk_words_q <= (walk_words_left > 7'd4) ? 3'd4 : walk_words_left[2:0];
+          if (walk_step_q == '0) begin
+            walk_gate_free_q <= !prev_active_q || (walk_col_q >= prev_cols_q);
+            walk_gate_seq_q <= prev_seq_q;
+            walk_gate_thresh_q <= prev_row_start_q + prev_reach_col;
+          end else begin
+            walk_gate_free_q <= 1'b0;
+            walk_gate_seq_q <= walk_seq_q;
+            walk_gate_thresh_q <= walk_gate_base_q + walk_reach_col;
+          end
+          if (walk_step_first_q >= walk_unit_limit_q) begin
+            walk_state_q <= WALK_NEXT;
+          end else begin
+            walk_state_q <= WALK_GATE;
+          end
+        end
+
+        WALK_GATE: begin
+          if (walk_abandon) begin
+            prev_active_q <= 1'b0;
+            walk_seq_q <= walk_seq_q + 1'b1;
+            walk_state_q <= WALK_IDLE;
+          end else if (walk_gate_open) begin
+            walk_state_q <= WALK_BURST;
+          end
+        end
+
+        WALK_BURST: begin
+          if (walk_abandon) begin
+            prev_active_q <= 1'b0;
+            walk_seq_q <= walk_seq_q + 1'b1;
+            walk_state_q <= WALK_IDLE;
+          end else if (walk_raise) begin
+            walk_req_valid_q <= 1'b1;
+            walk_req_q.addr <= walk_burst_addr;
+            walk_req_q.len <= BURST_LEN_W'(BURST_BEATS_MAX - 1);
+            walk_burst_q <= '{
+                slot: walk_slot_q,
+                ref_sel: REF_INDEX,
+                colmv: 1'b0,
+                entry: 1'b0,
+                pos: walk_pos_q,
+                col: walk_col_q,
+                words: walk_words_q,
+                item_end: walk_last_unit
+            };
+          end else if (walk_req_valid_q && walk_req_taken) begin
+            walk_req_valid_q <= 1'b0;
+            walk_unit_q <= walk_unit_q + 1'b1;
+            walk_pos_q <= (walk_pos_q == 6'(RING_UNITS - 1)) ? '0 : walk_pos_q + 1'b1;
+            walk_row_index_q <= walk_row_index_q + CTU_COUNT_W'(walk_cols_q);
+            if (DECIMATED || (walk_unit_q[3:0] == 4'hf)) begin
+              walk_row_addr_q <= walk_row_addr_q + walk_row_stride_q;
+            end
+            if (walk_last_unit) begin
+              walk_state_q <= WALK_NEXT;
+            end
+          end
+        end
+
+        WALK_NEXT: begin
+          done_pos_q <= '{valid: 1'b1, seq: walk_seq_q, step: walk_step_q, col: walk_col_q};
+          if (!walk_last_col) begin
+            walk_col_q   <= walk_col_q + 1'b1;
+            walk_state_q <= WALK_ITEM;
+          end else if (!walk_last_step) begin
+            walk_col_q <= '0;
+            walk_step_q <= walk_step_q + 1'b1;
+            walk_step_first_q <= walk_step_end_q;
+            walk_step_end_q <= walk_step_end_q + UNIT_W'(UNIT_STEP);
+            walk_step_pos_q <= walk_step_pos_next;
+            if (walk_step_q == '0) begin
+              walk_step_addr_q  <= walk_step_addr_q + (walk_row_stride_q << 1);
+              walk_step_index_q <= walk_step_index_q + (CTU_COUNT_W'(walk_cols_q) << 1);
+            end else begin
+              walk_step_addr_q  <= walk_step_addr_q + walk_row_stride_q;
+              walk_step_index_q <= walk_step_index_q + CTU_COUNT_W'(walk_cols_q);
+              walk_gate_base_q  <= walk_gate_base_q + CTU_COUNT_W'(walk_cols_q);
+            end
+            walk_state_q <= WALK_ITEM;
+          end else begin
+            done_pos_q <= '{valid: 1'b1, seq: walk_seq_q, step: '1, col: '1};
+            prev_active_q <= !walk_behind && !(head_leave && (head_leave_seq == walk_seq_q));
+            prev_seq_q <= walk_seq_q;
+            prev_row_start_q <= walk_count_q - CTU_COUNT_W'(walk_cols_q);
+            prev_cols_q <= walk_cols_q;
+            walk_seq_q <= walk_seq_q + 1'b1;
+            walk_state_q <= WALK_IDLE;
+          end
+        end
+
+        default: walk_state_q <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  // credits and landed position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= CreditWidth'(CREDIT_MAX);
+      tag_q <= '0;
+      tag_write_q <= '0;
+      tag_read_q <= '0;
+      landed_q <= '0;
+    end else begin
+      credit_q <= credit_q + CreditWidth'(walk_credit_release) -
+          ((walk_req_valid_q && walk_req_taken) ? CreditWidth'(CREDIT_COST) : '0);
+      if (walk_req_valid_q && walk_req_taken && walk_burst_q.item_end) begin
+        tag_q[tag_write_q] <= '{
+            valid: 1'b1,
+            seq: walk_seq_q,
+            step: walk_step_q,
+            col: walk_col_q
+        };
+        tag_write_q <= tag_write_q + 1'b1;
+      end
+      // Items without a burst have no beat to mark them, so once nothing is outstanding
+      // the walker's own position counts as landed.
+      if (walk_item_landed) begin
+        landed_q   <= tag_q[tag_read_q];
+        tag_read_q <= tag_read_q + 1'b1;
+      end else if (credit_q == CreditWidth'(CREDIT_MAX)) begin
+        landed_q <= done_pos_q;
+      end
+    end
+  end
+
+  assign walk_req_valid = walk_req_valid_q;
+  assign walk_req = walk_req_q;
+  assign walk_burst = walk_burst_q;
+  assign walk_landed = landed_q;
+
+  logic unused_walk;
+  assign unused_walk = ^{walk_unit_q[UNIT_W-1:4], walk_words_left[6:3]};
+
+endmodule
