@@ -1,4 +1,121 @@
-.PHONY: test
-test:
-	@echo "dv: no tests exist yet" >&2
-	@exit 1
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+MAKEFLAGS += --no-builtin-rules --no-print-directory
+
+include ../tools/tools.mk
+
+# Recipes run from the repository root, because file lists name paths from there.
+ROOT := $(abspath ..)
+
+BUILD_DIR ?= build
+TESTS_DIR := $(BUILD_DIR)/tests
+SIM_DIR   := $(BUILD_DIR)/sim
+RESULTS   := $(TESTS_DIR)/results.txt
+STEP       = dv/scripts/run_step.sh $(RESULTS)
+
+# cases in dv/tests/cases, a short list for CI and every case but the performance one for test-full
+ALL_CASES         := $(sort $(basename $(notdir $(wildcard tests/cases/*.json))))
+CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_skip address_4g geometry_change
+FULL_CASES        ?= $(filter-out $(PERF_CASE),$(ALL_CASES))
+POPPY_CASES       ?= quick_testsrc
+IRQ_CASE          ?= quick_testsrc
+RANDOM_STATE_CASE ?= quick_testsrc
+RESET_CASE        ?= pan_testsrc
+RESET_AT          ?= 3000
+RESET_CYCLES      ?= 25
+PERF_CASE         ?= pan_hd
+PERF_LATENCY      ?= 200
+SEED              ?= 1
+STEP_LIMIT        ?= 900
+PERF_LIMIT        ?= 3600
+KNOWN_ISSUES      ?=
+
+BUILDS         ?= large small
+RTL_LIST_large ?= rtl/fme_large.f
+RTL_LIST_small ?= rtl/fme_small.f
+TOP_large      := fme_top_large
+TOP_small      := fme_top_small
+DEFINES_large  :=
+DEFINES_small  := +define+FME_SMALL
+CHECKER_LISTS  ?= rtl/checkers/fme_checkers.f
+TB_LIST        ?= dv/tb/tb.f
+TB_TOP         := tb_fme
+
+UNIT_DIRS ?= $(patsubst %/Makefile,%,$(wildcard unit/*/Makefile))
+
+sim_lists = $(RTL_LIST_$(1)) $(CHECKER_LISTS) $(TB_LIST)
+sim_bin   = $(call SIM_VERILATE_BIN,$(TB_TOP),$(SIM_DIR)/$(1))
+
+# Every build keeps its registers unset at power-up, so the random start state
+# is chosen at run time and the same executable serves every run.
+VERILATE_EXTRA ?= --x-initial unique
+
+.NOTPARALLEL:
+
+.PHONY: test test-full perf generate verilate sims unit summary clean-results
+
+test: clean-results generate verilate sims unit summary
+
+test-full:
+	@$(MAKE) test CASES="$(FULL_CASES)"
+
+perf: clean-results
+	@cd $(ROOT) && $(call gen_step,$(PERF_CASE))
+	@cd $(ROOT) && $(call verilate_step,large)
+	@cd $(ROOT) && $(STEP) perf-large-$(PERF_CASE) $(TESTS_DIR)/$(PERF_CASE)/perf-large.log tb $(PERF_LIMIT) \
+	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(PERF_CASE) +seed=$(SEED) +latency=$(PERF_LATENCY) \
+	  +require_true_displacement
+	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES)
+
+clean-results:
+	@cd $(ROOT) && mkdir -p $(TESTS_DIR) && rm -f $(RESULTS)
+
+# case generation, failing clearly while the generator is absent
+define gen_step
+if [ -f dv/model/gen_case.py ]; then \
+  $(STEP) generate-$(1) $(TESTS_DIR)/$(1)/generate.log plain $(STEP_LIMIT) \
+    python3 dv/model/gen_case.py dv/tests/cases/$(1).json --out $(TESTS_DIR)/$(1); \
+else \
+  echo "FAIL generate-$(1) (dv/model/gen_case.py is missing, so no case can be generated)" | tee -a $(RESULTS); \
+fi
+endef
+
+define verilate_step
+$(STEP) verilate-$(1) $(SIM_DIR)/$(1)/verilate.log plain $(STEP_LIMIT) \
+  $(call SIM_VERILATE,$(call sim_lists,$(1)),$(TB_TOP),$(SIM_DIR)/$(1),$(VERILATE_EXTRA) $(DEFINES_$(1)))
+endef
+
+generate:
+	@cd $(ROOT) && $(foreach case,$(sort $(CASES) $(POPPY_CASES) $(IRQ_CASE) $(RANDOM_STATE_CASE) $(RESET_CASE)),$(call gen_step,$(case));) true
+
+verilate:
+	@cd $(ROOT) && $(foreach build,$(BUILDS),$(call verilate_step,$(build));) true
+
+sims:
+	@cd $(ROOT) && $(foreach build,$(BUILDS),$(foreach case,$(CASES), \
+	  $(STEP) $(build)-$(case) $(TESTS_DIR)/$(case)/$(build).log tb $(STEP_LIMIT) \
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(case) +seed=$(SEED);))
+	@cd $(ROOT) && $(STEP) small-$(IRQ_CASE)-irq $(TESTS_DIR)/$(IRQ_CASE)/small-irq.log tb $(STEP_LIMIT) \
+	  $(call sim_bin,small) +case=$(TESTS_DIR)/$(IRQ_CASE) +seed=$(SEED) +irq +notify_ready=30
+	@cd $(ROOT) && $(STEP) large-$(RESET_CASE)-reset $(TESTS_DIR)/$(RESET_CASE)/large-reset.log tb $(STEP_LIMIT) \
+	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RESET_CASE) +seed=$(SEED) \
+	  +reset_at=$(RESET_AT) +reset_cycles=$(RESET_CYCLES)
+	@cd $(ROOT) && $(STEP) large-$(RANDOM_STATE_CASE)-random-state \
+	  $(TESTS_DIR)/$(RANDOM_STATE_CASE)/large-random-state.log tb $(STEP_LIMIT) \
+	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RANDOM_STATE_CASE) +seed=$(SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	@cd $(ROOT) && $(foreach case,$(POPPY_CASES), \
+	  $(STEP) event-large-$(case) $(TESTS_DIR)/$(case)/event-large.log tb $(STEP_LIMIT) \
+	    $(call SIM_RUN,$(call sim_lists,large),$(TB_TOP),$(SEED),+case=$(TESTS_DIR)/$(case) +seed=$(SEED));) true
+	@cd $(ROOT) && $(STEP) event-small-$(RANDOM_STATE_CASE)-random-state \
+	  $(TESTS_DIR)/$(RANDOM_STATE_CASE)/event-small-random-state.log tb $(STEP_LIMIT) \
+	  $(call SIM_RUN,$(call sim_lists,small),$(TB_TOP),$(SEED), \
+	    $(call SIM_RANDOM_STATE,$(SEED),$(TOP_small)) $(DEFINES_small) +case=$(TESTS_DIR)/$(RANDOM_STATE_CASE) +seed=$(SEED))
+
+unit:
+	@cd $(ROOT) && $(foreach dir,$(UNIT_DIRS), \
+	  $(STEP) unit-$(notdir $(dir)) $(TESTS_DIR)/unit-$(notdir $(dir)).log plain $(STEP_LIMIT) \
+	    dv/scripts/run_unit.sh dv/$(dir);) true
+
+summary:
+	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES)

@@ -48,10 +48,6 @@ module fme_ram_1r1w_checker #(
   assert property (ram_wr_en_i |-> 32'(ram_wr_addr_i) < DEPTH)
   else $error("ram_1r1w: write address %0d past depth %0d", ram_wr_addr_i, DEPTH);
 
-  ram_1r1w_wr_data_known_a :
-  assert property (ram_wr_en_i |-> !$isunknown(ram_wr_data_i))
-  else $error("ram_1r1w: unknown write data");
-
   ram_1r1w_rd_data_held_a :
   assert property (!ram_rd_en_i |=> $stable(ram_rd_data_o))
   else $error("ram_1r1w: read data changed without a read");

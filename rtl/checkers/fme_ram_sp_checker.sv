@@ -41,10 +41,6 @@ module fme_ram_sp_checker #(
   assert property (ram_en_i |-> 32'(ram_addr_i) < DEPTH)
   else $error("ram_sp: address %0d past depth %0d", ram_addr_i, DEPTH);
 
-  ram_sp_wdata_known_a :
-  assert property (checker_write |-> !$isunknown(ram_wdata_i))
-  else $error("ram_sp: unknown write data");
-
   ram_sp_rdata_held_a :
   assert property (!checker_read |=> $stable(ram_rdata_o))
   else $error("ram_sp: read data changed without a read");

@@ -73,7 +73,10 @@ module fme_regfile_checker
 
   // Ports are checked from the first clock edge in reset, because flops hold unknown
   // values before it.
+  // cleared at time zero so a random start state cannot arm the check early
   logic checker_reset_seen_q;
+
+  initial checker_reset_seen_q = 1'b0;
 
   always_ff @(posedge clk) begin
     checker_reset_seen_q <= !rst_n;

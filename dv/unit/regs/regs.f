@@ -8,8 +8,5 @@ rtl/job/fme_job_slots.sv
 rtl/job/fme_job.sv
 rtl/job/fme_regfile.sv
 -f rtl/checkers/fme_checkers.f
-rtl/checkers/fme_regfile_checker.sv
-rtl/checkers/fme_job_checker.sv
-rtl/checkers/fme_job_binds.sv
 +incdir+dv/unit/regs
 dv/unit/regs/tb_regs.sv

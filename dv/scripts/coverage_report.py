@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ from a merged Verilator coverage file.
+
+usage: coverage_report.py MERGED.dat STEPS.txt
+"""
+
+import glob
+import os
+import re
+import sys
+from collections import defaultdict
+
+ENTRY = re.compile(r"^C '(.*)' (\d+)$")
+TARGET = 90.0
+
+
+def fields(key):
+    result = {}
+    for part in key.split("\x01")[1:]:
+        name, _, value = part.partition("\x02")
+        result[name] = value
+    return result
+
+
+def in_scope(path):
+    return path.startswith("rtl/") and not path.startswith("rtl/checkers/")
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def span(point):
+    text = point.get("S", "")
+    first = int(point["l"])
+    if "-" in text:
+        low, high = text.split("-", 1)
+        return range(int(low), int(high) + 1)
+    return range(first, first + 1)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    merged, steps = sys.argv[1:3]
+
+    # points merged over instances, hit when any instance ran them
+    branches = defaultdict(int)
+    lines = defaultdict(int)
+    with open(merged) as handle:
+        for text in handle:
+            match = ENTRY.match(text.strip())
+            if not match:
+                continue
+            point = fields(match.group(1))
+            path = os.path.normpath(point.get("f", ""))
+            if not in_scope(path):
+                continue
+            count = int(match.group(2))
+            kind = point.get("t", "")
+            if kind == "branch":
+                key = (path, point["l"], point.get("n", ""), point.get("o", ""))
+                branches[key] = max(branches[key], count)
+            elif kind == "line":
+                for number in span(point):
+                    lines[(path, number)] = max(lines[(path, number)], count)
+
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _), count in lines.items():
+        row = totals[unit_of(path)]
+        row[0] += 1
+        row[1] += count > 0
+    for (path, *_), count in branches.items():
+        row = totals[unit_of(path)]
+        row[2] += 1
+        row[3] += count > 0
+
+    measured = {path for path, _ in lines} | {key[0] for key in branches}
+    unmeasured = sorted(path for path in glob.glob("rtl/**/*.sv", recursive=True)
+                        if in_scope(path) and path not in measured
+                        and not path.endswith("_pkg.sv"))
+
+    print("Line and branch coverage of rtl/ (checkers excluded), Verilator counters")
+    print(f"target {TARGET:.0f}% of lines and of branches")
+    print()
+    print(f"{'unit':<10} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
+    line_total = line_hit = branch_total = branch_hit = 0
+    for unit in sorted(totals):
+        lt, lh, bt, bh = totals[unit]
+        line_total += lt
+        line_hit += lh
+        branch_total += bt
+        branch_hit += bh
+        print(f"{unit:<10} {lh:>7}/{lt:<7} {percent(lh, lt):>7.1f} {bh:>7}/{bt:<7} {percent(bh, bt):>8.1f}")
+    print(f"{'total':<10} {line_hit:>7}/{line_total:<7} {percent(line_hit, line_total):>7.1f} "
+          f"{branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total):>8.1f}")
+    print()
+
+    if unmeasured:
+        print("files without coverage points (no testbench builds them):")
+        for path in unmeasured:
+            print(f"  {path}")
+        print()
+
+    print("steps:")
+    with open(steps) as handle:
+        for text in handle:
+            print(f"  {text.rstrip()}")
+    print()
+
+    line_figure = percent(line_hit, line_total)
+    branch_figure = percent(branch_hit, branch_total)
+    misses = [name for name, figure in (("lines", line_figure), ("branches", branch_figure))
+              if figure < TARGET]
+    if misses:
+        print(f"below the {TARGET:.0f}% target: {', '.join(misses)}")
+    print(f"coverage: lines={line_figure:.1f}% branches={branch_figure:.1f}%")
+    return 0 if line_total and branch_total else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
+dv/tb/fme_tb_pkg.sv
+dv/tb/fme_tb_axi_mem.sv
+dv/tb/tb_fme.sv

@@ -1,0 +1,1177 @@
+module tb_fme;
+  import fme_pkg::*;
+  import fme_tb_pkg::*;
+
+`ifdef FME_SMALL
+  localparam int BUILD_CONTEXTS = 4;
+  localparam int BUILD_MAX_WIDTH = 1920;
+  localparam int BUILD_MAX_HEIGHT = 1080;
+  localparam string BUILD_NAME = "small";
+`else
+  localparam int BUILD_CONTEXTS = 8;
+  localparam int BUILD_MAX_WIDTH = 3840;
+  localparam int BUILD_MAX_HEIGHT = 2160;
+  localparam string BUILD_NAME = "large";
+`endif
+
+  // register map
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_CTRL = 16'h010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h01C;
+  localparam logic [15:0] REG_CPL_COUNT = 16'h020;
+  localparam logic [15:0] REG_CPL_WORD = 16'h024;
+  localparam logic [15:0] REG_CPL_POC = 16'h028;
+  localparam logic [15:0] REG_CPL_CYCLES = 16'h02C;
+  localparam logic [15:0] REG_CPL_POP = 16'h030;
+  localparam logic [15:0] CTX_RING_BASE_LO = 16'h000;
+  localparam logic [15:0] CTX_RING_BASE_HI = 16'h004;
+  localparam logic [15:0] CTX_RING_SIZE = 16'h008;
+  localparam logic [15:0] CTX_RING_HEAD = 16'h00C;
+  localparam logic [15:0] CTX_RING_TAIL = 16'h010;
+  localparam logic [15:0] CTX_CFG_SIZE = 16'h020;
+  localparam logic [15:0] CTX_CFG_SEARCH = 16'h024;
+  localparam logic [15:0] CTX_CFG_TEMPORAL = 16'h028;
+  localparam logic [15:0] CTX_COMMIT = 16'h030;
+  localparam logic [15:0] CTX_EPOCH = 16'h034;
+  localparam logic [15:0] CTX_ABORT = 16'h038;
+  localparam logic [15:0] CTX_QP_THR = 16'h200;
+  localparam logic [15:0] CTX_QP_LAMBDA = 16'h204;
+  localparam logic [31:0] ID_VALUE = 32'h464D_4531;
+
+  localparam longint unsigned RECORD_BYTES = 2560;
+  localparam longint unsigned OUTPUT_BYTES_PER_CTU = 4096;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  logic                   s_axil_awvalid;
+  logic                   s_axil_awready;
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic [2:0]             s_axil_awprot;
+  logic                   s_axil_wvalid;
+  logic                   s_axil_wready;
+  logic [AXIL_DATA_W-1:0] s_axil_wdata;
+  logic [3:0]             s_axil_wstrb;
+  logic                   s_axil_bvalid;
+  logic                   s_axil_bready;
+  logic [1:0]             s_axil_bresp;
+  logic                   s_axil_arvalid;
+  logic                   s_axil_arready;
+  logic [AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic [2:0]             s_axil_arprot;
+  logic                   s_axil_rvalid;
+  logic                   s_axil_rready;
+  logic [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [1:0]             s_axil_rresp;
+
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [AXI_ID_W-1:0]   m_axi_awid;
+  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [7:0]            m_axi_awlen;
+  logic [2:0]            m_axi_awsize;
+  logic [1:0]            m_axi_awburst;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [AXI_ID_W-1:0]   m_axi_bid;
+  logic [1:0]            m_axi_bresp;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [AXI_ID_W-1:0]   m_axi_arid;
+  logic [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [7:0]            m_axi_arlen;
+  logic [2:0]            m_axi_arsize;
+  logic [1:0]            m_axi_arburst;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+  logic [AXI_ID_W-1:0]   m_axi_rid;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0]            m_axi_rresp;
+  logic                  m_axi_rlast;
+
+  logic                   notify_valid;
+  logic                   notify_ready;
+  logic [CTX_W-1:0]       notify_ctx;
+  logic [POC_W-1:0]       notify_poc;
+  logic [CTU_INDEX_W-1:0] notify_ctu;
+  logic                   irq;
+
+  always #2 clk = ~clk;
+
+  // reset release count, two synchronizer stages inside the block
+  logic [1:0] release_count;
+  logic       dut_in_reset;
+  logic       dut_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_count <= '0;
+    else if (release_count != 2'd3) release_count <= release_count + 2'd1;
+  end
+
+  assign dut_in_reset = !rst_n || release_count < 2'd2;
+  assign dut_settled = rst_n && release_count == 2'd3;
+
+  // block under test
+`ifdef FME_SMALL
+  fme_top_small dut (
+`else
+  fme_top_large dut (
+`endif
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awprot (s_axil_awprot),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arprot (s_axil_arprot),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awsize  (m_axi_awsize),
+    .m_axi_awburst (m_axi_awburst),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .m_axi_bid     (m_axi_bid),
+    .m_axi_bresp   (m_axi_bresp),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arsize  (m_axi_arsize),
+    .m_axi_arburst (m_axi_arburst),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_rid     (m_axi_rid),
+    .m_axi_rdata   (m_axi_rdata),
+    .m_axi_rresp   (m_axi_rresp),
+    .m_axi_rlast   (m_axi_rlast),
+    .notify_valid  (notify_valid),
+    .notify_ready  (notify_ready),
+    .notify_ctx    (notify_ctx),
+    .notify_poc    (notify_poc),
+    .notify_ctu    (notify_ctu),
+    .irq           (irq)
+  );
+
+  fme_tb_axi_mem memory_model (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dut_settled  (dut_settled),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast)
+  );
+
+  // pictures, keyed by "ctx:poc"
+  typedef struct {
+    int              ctx;
+    longint          poc;
+    int              epoch;
+    addr_t           out;
+    int              ctus;
+    int              width;
+    int              height;
+    int              status;
+    int              ctus_done;
+    bit              completed;
+  } picture_t;
+
+  typedef struct {
+    int     ctx;
+    longint poc;
+    int     status;
+    int     ctus_done;
+  } completion_t;
+
+  typedef struct {
+    int width;
+    int height;
+    int refs;
+    int range_x;
+    int range_y;
+    int thr_h;
+    int thr_v;
+  } config_t;
+
+  typedef struct {
+    int     ctx;
+    longint poc;
+    int     ctu;
+  } notify_beat_t;
+
+  picture_t     pictures[string];
+  completion_t  completions[CONTEXT_COUNT_MAX][$];
+  config_t      edit_config[CONTEXT_COUNT_MAX];
+  config_t      committed_config[CONTEXT_COUNT_MAX];
+  addr_t        ring_base[CONTEXT_COUNT_MAX];
+  int           ring_size[CONTEXT_COUNT_MAX];
+  int           ring_tail[CONTEXT_COUNT_MAX];
+  notify_beat_t notify_seen[CONTEXT_COUNT_MAX][$];
+  notify_beat_t notify_expected[CONTEXT_COUNT_MAX][$];
+  beat_t        expected[addr_t];
+  string        info[string];
+
+  // run settings
+  string           case_dir = "";
+  string           host_path = "";
+  string           host_after_reset_path = "";
+  int              notify_ready_percent = 70;
+  longint unsigned watchdog_limit = 200000;
+  longint unsigned reset_at = 0;
+  int              reset_cycles = 20;
+  bit              use_irq = 1'b0;
+  bit              verbose = 1'b0;
+  longint unsigned lite_timeout = 100000;
+
+  // run state
+  longint unsigned cycle = 0;
+  longint unsigned last_progress = 0;
+  longint unsigned last_notify_cycle = 0;
+  int              pictures_outstanding = 0;
+  bit              host_waiting = 1'b0;
+  bit              host_abort = 1'b0;
+  int              notify_count = 0;
+  int              beat_failures_printed = 0;
+
+  function automatic string picture_key(int ctx, longint poc);
+    return $sformatf("%0d:%0d", ctx, poc);
+  endfunction
+
+  function automatic int ceil_div(int value, int divisor);
+    return (value + divisor - 1) / divisor;
+  endfunction
+
+  function automatic int status_code(string word, output bit ok);
+    string names[8] = '{"OK", "ABORTED", "EPOCH_ERROR", "DESC_ERROR", "DESC_READ", "READ_ERROR", "WRITE_ERROR",
+                        "DEPENDENCY"};
+    foreach (names[code]) if (word.toupper() == names[code]) begin
+      ok = 1'b1;
+      return code;
+    end
+    return int'(parse_number(word, ok));
+  endfunction
+
+  function automatic bit config_valid(config_t config_value);
+    return config_value.width % 8 == 0 && config_value.height % 8 == 0 && config_value.width >= 64 &&
+           config_value.height >= 64 && config_value.width <= BUILD_MAX_WIDTH &&
+           config_value.height <= BUILD_MAX_HEIGHT && config_value.range_x % 4 == 0 && config_value.range_x <= 128 &&
+           config_value.range_y % 4 == 0 && config_value.range_y <= 64 && config_value.refs <= 2;
+  endfunction
+
+  // cycle count, reset checks and watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (dut_in_reset) begin
+      expect_that(!s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid,
+            "register port ready or valid high during reset");
+      expect_that(!m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready && !m_axi_bready,
+            "memory port ready or valid high during reset");
+      expect_that(!notify_valid && !irq, "notify_valid or irq high during reset");
+    end
+    if (!(pictures_outstanding > 0 || host_waiting) || dut_in_reset) last_progress = cycle;
+    if (cycle - last_progress > watchdog_limit) begin
+      $display("FAIL: watchdog, no notify beat and no completion for %0d cycles (%0d pictures outstanding)",
+               watchdog_limit, pictures_outstanding);
+      $display("%0d passed, %0d failed", checks_passed, checks_failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // register port stability
+  logic       lite_b_hold;
+  logic [1:0] lite_b_previous;
+  logic       lite_r_hold;
+  logic [33:0] lite_r_previous;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lite_b_hold <= 1'b0;
+      lite_r_hold <= 1'b0;
+    end else begin
+      if (lite_b_hold) expect_that(s_axil_bvalid && s_axil_bresp == lite_b_previous, "register B changed while waiting");
+      if (lite_r_hold)
+        expect_that(s_axil_rvalid && {s_axil_rresp, s_axil_rdata} == lite_r_previous, "register R changed while waiting");
+      lite_b_hold <= s_axil_bvalid && !s_axil_bready;
+      lite_b_previous <= s_axil_bresp;
+      lite_r_hold <= s_axil_rvalid && !s_axil_rready;
+      lite_r_previous <= {s_axil_rresp, s_axil_rdata};
+    end
+  end
+
+  // downstream stage on the notify stream
+  logic                   notify_hold;
+  logic [CTX_W+POC_W+CTU_INDEX_W-1:0] notify_previous;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notify_ready <= 1'b0;
+      notify_hold <= 1'b0;
+    end else begin
+      if (notify_hold)
+        expect_that(notify_valid && {notify_ctx, notify_poc, notify_ctu} == notify_previous,
+              "notify beat changed or dropped while stalled");
+      notify_hold <= notify_valid && !notify_ready;
+      notify_previous <= {notify_ctx, notify_poc, notify_ctu};
+      if (notify_valid && notify_ready) begin
+        notify_beat_t beat;
+        beat.ctx = int'(notify_ctx);
+        beat.poc = longint'(notify_poc);
+        beat.ctu = int'(notify_ctu);
+        notify_seen[beat.ctx].push_back(beat);
+        notify_count++;
+        last_progress = cycle;
+        last_notify_cycle = memory_model.cycle;
+        check_record(beat);
+      end
+      notify_ready <= dut_in_reset ? 1'b0 : ($urandom % 100) < notify_ready_percent;
+    end
+  end
+
+  // record checks at the notify beat
+  function automatic int z_index(int x, int y);
+    int value = 0;
+    for (int bit_index = 0; bit_index < 3; bit_index++) begin
+      value |= ((x >> bit_index) & 1) << (2 * bit_index);
+      value |= ((y >> bit_index) & 1) << (2 * bit_index + 1);
+    end
+    return value;
+  endfunction
+
+  function automatic void compare_beats(string what, addr_t first, int count);
+    for (int index = 0; index < count; index++) begin
+      addr_t address = first + 32 * addr_t'(index);
+      if (!expected.exists(address >> 5)) begin
+        check_limited(1'b0, $sformatf("%s beat %0d at 0x%0h has no expected value", what, index, address),
+                      beat_failures_printed);
+      end else begin
+        beat_t actual = read_beat(address);
+        check_limited(actual == expected[address>>5],
+                      $sformatf("%s beat %0d at 0x%0h: memory %064h expected %064h", what, index, address, actual,
+                                expected[address>>5]), beat_failures_printed);
+      end
+    end
+  endfunction
+
+  function automatic void check_record(notify_beat_t beat);
+    string key = picture_key(beat.ctx, beat.poc);
+    picture_t picture;
+    addr_t record;
+    beat_t header;
+    int leaves;
+    int cols;
+    int cx;
+    int cy;
+    int width_in;
+    int height_in;
+    int coverage[8][8];
+    int next_z = 0;
+    string what;
+    if (!pictures.exists(key)) begin
+      check(1'b0, $sformatf("notify for context %0d POC %0d CTU %0d, a picture never submitted", beat.ctx,
+                            beat.poc, beat.ctu));
+      return;
+    end
+    picture = pictures[key];
+    what = $sformatf("context %0d POC %0d CTU %0d", beat.ctx, beat.poc, beat.ctu);
+    if (beat.ctu >= picture.ctus) begin
+      check(1'b0, $sformatf("%s: CTU index past the picture's %0d CTUs", what, picture.ctus));
+      return;
+    end
+
+    // header fields
+    record = picture.out + RECORD_BYTES * addr_t'(beat.ctu);
+    header = read_beat(record);
+    cols = ceil_div(picture.width, 64);
+    cx = beat.ctu % cols;
+    cy = beat.ctu / cols;
+    leaves = int'(header[31:24]);
+    check(int'(header[7:0]) == beat.ctx, $sformatf("%s: record context %0d", what, header[7:0]));
+    check(int'(header[15:8]) == picture.epoch,
+          $sformatf("%s: record epoch %0d, submitted %0d", what, header[15:8], picture.epoch));
+    check(longint'(header[63:32]) == (beat.poc & 64'hffff_ffff), $sformatf("%s: record POC %0d", what, header[63:32]));
+    check(int'(header[74:64]) == beat.ctu, $sformatf("%s: record CTU index %0d", what, header[74:64]));
+    check(int'(header[85:80]) == cx && int'(header[93:88]) == cy,
+          $sformatf("%s: record cx %0d cy %0d, expected %0d %0d", what, header[85:80], header[93:88], cx, cy));
+    check(leaves >= 1 && leaves <= 64, $sformatf("%s: leaf count %0d", what, leaves));
+    if (leaves < 1 || leaves > 64) return;
+
+    // against the model
+    compare_beats({what, " record"}, record, 1 + leaves);
+    compare_beats({what, " motion field"}, picture.out + 2560 * addr_t'(picture.ctus) + 512 * addr_t'(beat.ctu), 16);
+    compare_beats({what, " decimated tile"}, picture.out + 3072 * addr_t'(picture.ctus) + 512 * addr_t'(beat.ctu),
+                  16);
+
+    // quadtree coverage, independent of the model
+    width_in = picture.width - 64 * cx < 64 ? picture.width - 64 * cx : 64;
+    height_in = picture.height - 64 * cy < 64 ? picture.height - 64 * cy : 64;
+    foreach (coverage[by, bx]) coverage[by][bx] = 0;
+    for (int leaf = 0; leaf < leaves; leaf++) begin
+      beat_t value = read_beat(record + 32 * addr_t'(leaf + 1));
+      int x = int'(value[2:0]);
+      int y = int'(value[5:3]);
+      int span = 1 << int'(value[7:6]);
+      int z = z_index(x, y);
+      bit aligned = x % span == 0 && y % span == 0;
+      check(aligned, $sformatf("%s: leaf %0d at (%0d,%0d) not aligned to its size %0d", what, leaf, x * 8, y * 8,
+                               span * 8));
+      check(z >= next_z, $sformatf("%s: leaf %0d at (%0d,%0d) out of z-order", what, leaf, x * 8, y * 8));
+      next_z = z + span * span;
+      if (aligned) for (int by = y; by < y + span; by++) for (int bx = x; bx < x + span; bx++) coverage[by][bx]++;
+    end
+    begin
+      bit exact = 1'b1;
+      for (int by = 0; by < 8; by++)
+        for (int bx = 0; bx < 8; bx++) begin
+          bit in_picture = 8 * bx < width_in && 8 * by < height_in;
+          if (coverage[by][bx] != (in_picture ? 1 : 0)) exact = 1'b0;
+        end
+      check(exact, $sformatf("%s: leaves do not cover the %0dx%0d in-picture part exactly once", what, width_in,
+                             height_in));
+    end
+  endfunction
+
+  // register port transfers
+  initial begin
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_awprot = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    s_axil_bready = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr = '0;
+    s_axil_arprot = '0;
+    s_axil_rready = 1'b0;
+  end
+
+  task automatic lite_drop();
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid <= 1'b0;
+    s_axil_bready <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready <= 1'b0;
+  endtask
+
+  task automatic lite_timeout_check(longint unsigned start, string what);
+    if (cycle - start > lite_timeout) begin
+      $display("FAIL: register %s got no response in %0d cycles", what, lite_timeout);
+      $display("%0d passed, %0d failed", checks_passed, checks_failed + 1);
+      $fatal(1, "register port timeout");
+    end
+  endtask
+
+  task automatic lite_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe = 4'hf);
+    int address_delay = int'($urandom % 3);
+    int data_delay = int'($urandom % 3);
+    int response_delay = int'($urandom % 3);
+    bit address_done = 1'b0;
+    bit data_done = 1'b0;
+    bit response_done = 1'b0;
+    longint unsigned start = cycle;
+    int step = 0;
+    while (!response_done) begin
+      if (step == address_delay) begin
+        s_axil_awvalid <= 1'b1;
+        s_axil_awaddr <= address;
+        s_axil_awprot <= 3'(($urandom % 8));
+      end
+      if (step == data_delay) begin
+        s_axil_wvalid <= 1'b1;
+        s_axil_wdata <= data;
+        s_axil_wstrb <= strobe;
+      end
+      if (step == response_delay) s_axil_bready <= 1'b1;
+      @(posedge clk);
+      step++;
+      if (host_abort) return;
+      if (s_axil_awvalid && s_axil_awready) begin
+        address_done = 1'b1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        data_done = 1'b1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        check(address_done && data_done, $sformatf("register write 0x%0h responded before address and data", address));
+        check(s_axil_bresp == 2'b00, $sformatf("register write 0x%0h response %0d", address, s_axil_bresp));
+        response_done = 1'b1;
+        s_axil_bready <= 1'b0;
+      end
+      lite_timeout_check(start, $sformatf("write 0x%0h", address));
+    end
+  endtask
+
+  task automatic lite_read(logic [15:0] address, output logic [31:0] data);
+    int response_delay = int'($urandom % 3);
+    bit address_done = 1'b0;
+    bit response_done = 1'b0;
+    longint unsigned start = cycle;
+    int step = 0;
+    data = '0;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr <= address;
+    s_axil_arprot <= 3'(($urandom % 8));
+    while (!response_done) begin
+      if (step == response_delay) s_axil_rready <= 1'b1;
+      @(posedge clk);
+      step++;
+      if (host_abort) return;
+      if (s_axil_arvalid && s_axil_arready) begin
+        address_done = 1'b1;
+        s_axil_arvalid <= 1'b0;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        check(address_done, $sformatf("register read 0x%0h responded before its address", address));
+        check(s_axil_rresp == 2'b00, $sformatf("register read 0x%0h response %0d", address, s_axil_rresp));
+        data = s_axil_rdata;
+        response_done = 1'b1;
+        s_axil_rready <= 1'b0;
+      end
+      lite_timeout_check(start, $sformatf("read 0x%0h", address));
+    end
+  endtask
+
+  function automatic logic [15:0] context_register(int ctx, logic [15:0] offset);
+    return 16'(16'h1000 + 16'h400 * ctx) + offset;
+  endfunction
+
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+  endtask
+
+  // one completion entry from the block into its context queue
+  task automatic pop_completion(output bit popped);
+    logic [31:0] count;
+    logic [31:0] word;
+    logic [31:0] poc;
+    logic [31:0] cycles;
+    completion_t entry;
+    popped = 1'b0;
+    if (use_irq) begin
+      longint unsigned start = cycle;
+      while (irq !== 1'b1) begin
+        @(posedge clk);
+        if (host_abort) return;
+        if (cycle - start > 64) return;
+      end
+    end
+    lite_read(REG_CPL_COUNT, count);
+    if (host_abort || count[5:0] == 0) return;
+    if (use_irq) begin
+      idle(4);
+      if (host_abort) return;
+      check(irq === 1'b1, "irq low while the completion queue holds entries and IRQ_ENABLE[0] is set");
+    end
+    lite_read(REG_CPL_WORD, word);
+    lite_read(REG_CPL_POC, poc);
+    lite_read(REG_CPL_CYCLES, cycles);
+    lite_write(REG_CPL_POP, 32'h1);
+    if (host_abort) return;
+    check(word[31], "completion head entry not valid while CPL_COUNT is not zero");
+    entry.ctx = int'(word[2:0]);
+    entry.poc = longint'(poc);
+    entry.status = int'(word[7:4]);
+    entry.ctus_done = int'(word[27:16]);
+    completions[entry.ctx].push_back(entry);
+    last_progress = cycle;
+    popped = 1'b1;
+  endtask
+
+  task automatic wait_completion(int ctx, longint poc, int status, int ctus, bit any_ctus);
+    completion_t entry;
+    string key = picture_key(ctx, poc);
+    host_waiting = 1'b1;
+    while (completions[ctx].size() == 0) begin
+      bit popped;
+      pop_completion(popped);
+      if (host_abort) return;
+      if (!popped) idle(8);
+      if (host_abort) return;
+    end
+    host_waiting = 1'b0;
+    entry = completions[ctx].pop_front();
+    check(entry.poc == poc && entry.status == status && (any_ctus || entry.ctus_done == ctus),
+          $sformatf("completion of context %0d: POC %0d status %0d CTUs %0d, expected POC %0d status %0d CTUs %0s",
+                    ctx, entry.poc, entry.status, entry.ctus_done, poc, status,
+                    any_ctus ? "any" : $sformatf("%0d", ctus)));
+    if (pictures.exists(key) && !pictures[key].completed) begin
+      pictures[key].completed = 1'b1;
+      pictures[key].status = entry.status;
+      pictures[key].ctus_done = entry.ctus_done;
+      pictures_outstanding--;
+    end
+  endtask
+
+  task automatic submit(int ctx, longint poc, int qp, int flags, addr_t src, addr_t ref0, addr_t ref1,
+                        addr_t ref0_dec, addr_t ref1_dec, addr_t colmv, addr_t out);
+    logic [31:0] epoch_word;
+    logic [31:0] head;
+    longint unsigned header;
+    int epoch;
+    addr_t descriptor;
+    picture_t picture;
+    int next_tail;
+    config_t config_value = committed_config[ctx];
+
+    // room in the ring
+    if (ring_size[ctx] < 2) begin
+      check(1'b0, $sformatf("submit to context %0d, which has no usable ring", ctx));
+      return;
+    end
+    next_tail = (ring_tail[ctx] + 1) % ring_size[ctx];
+    host_waiting = 1'b1;
+    do begin
+      lite_read(context_register(ctx, CTX_RING_HEAD), head);
+      if (host_abort) return;
+      if (int'(head[12:0]) == next_tail) idle(16);
+    end while (int'(head[12:0]) == next_tail && !host_abort);
+    host_waiting = 1'b0;
+
+    lite_read(context_register(ctx, CTX_EPOCH), epoch_word);
+    if (host_abort) return;
+    epoch = epoch_word[16] ? int'(epoch_word[15:8]) : int'(epoch_word[7:0]);
+
+    header = longint'(ctx & 7) | (longint'(epoch) << 8) | (longint'(qp & 63) << 16) | (longint'(flags & 7) << 24) |
+             (longint'(poc & 64'hffff_ffff) << 32);
+    descriptor = ring_base[ctx] + 64 * addr_t'(ring_tail[ctx]);
+    write_bytes(descriptor + 0, header, 8);
+    write_bytes(descriptor + 8, src, 8);
+    write_bytes(descriptor + 16, ref0, 8);
+    write_bytes(descriptor + 24, ref1, 8);
+    write_bytes(descriptor + 32, ref0_dec, 8);
+    write_bytes(descriptor + 40, ref1_dec, 8);
+    write_bytes(descriptor + 48, colmv, 8);
+    write_bytes(descriptor + 56, out, 8);
+
+    picture.ctx = ctx;
+    picture.poc = poc;
+    picture.epoch = epoch;
+    picture.out = out;
+    picture.width = config_value.width;
+    picture.height = config_value.height;
+    picture.ctus = ceil_div(config_value.width, 64) * ceil_div(config_value.height, 64);
+    picture.status = -1;
+    picture.ctus_done = 0;
+    picture.completed = 1'b0;
+    pictures[picture_key(ctx, poc)] = picture;
+    pictures_outstanding++;
+
+    ring_tail[ctx] = next_tail;
+    lite_write(context_register(ctx, CTX_RING_TAIL), 32'(next_tail));
+  endtask
+
+  // host script
+  task automatic run_script(string path);
+    int file;
+    int line_number = 0;
+    string line;
+    string words[$];
+    longint numbers[$];
+    file = $fopen(path, "r");
+    check(file != 0, $sformatf("host script %s opens", path));
+    if (file == 0) return;
+    while (!host_abort && $fgets(line, file) > 0) begin
+      string command;
+      bit ok = 1'b1;
+      bit any_ctus = 1'b0;
+      int status = 0;
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      command = words[0];
+      if (verbose) $display("host: cycle %0d: %s", cycle, line.substr(0, line.len() - 2));
+      numbers.delete();
+      for (int index = 1; index < words.size(); index++) begin
+        bit number_ok;
+        longint value;
+        if (command == "wait" && index == 3) begin
+          value = longint'(status_code(words[index], number_ok));
+        end else if (command == "wait" && index == 4 && words[index] inside {"*", "-", "x", "any"}) begin
+          any_ctus = 1'b1;
+          number_ok = 1'b1;
+          value = 0;
+        end else begin
+          value = parse_number(words[index], number_ok);
+        end
+        if (!number_ok) ok = 1'b0;
+        numbers.push_back(value);
+      end
+
+      case (command)
+        "write":  ok &= numbers.size() == 2;
+        "read":   ok &= numbers.size() == 3;
+        "cfg":    ok &= numbers.size() == 8;
+        "qp":     ok &= numbers.size() == 5;
+        "commit": ok &= numbers.size() == 1;
+        "ring":   ok &= numbers.size() == 3;
+        "enable": ok &= numbers.size() == 0;
+        "submit": ok &= numbers.size() == 11;
+        "wait":   ok &= numbers.size() == 4;
+        "slverr": ok &= numbers.size() == 2;
+        "wslverr": ok &= numbers.size() == 2;
+        "idle":   ok &= numbers.size() == 1;
+        "abort":  ok &= numbers.size() == 1;
+        "reset":  ok &= numbers.size() == 1;
+        "end":    ok &= numbers.size() == 0;
+        default:  ok = 1'b0;
+      endcase
+      if (ok && command inside {"cfg", "qp", "commit", "ring", "submit", "wait", "abort"})
+        ok = numbers[0] >= 0 && numbers[0] < BUILD_CONTEXTS;
+      if (!ok) begin
+        check(1'b0, $sformatf("host script %s line %0d cannot be parsed: %s", path, line_number, line));
+        continue;
+      end
+
+      case (command)
+        "write": lite_write(16'(numbers[0]), 32'(numbers[1]));
+        "read": begin
+          logic [31:0] value;
+          lite_read(16'(numbers[0]), value);
+          if (!host_abort)
+            check((value & 32'(numbers[2])) == (32'(numbers[1]) & 32'(numbers[2])),
+                  $sformatf("register 0x%0h read 0x%08h, expected 0x%08h under mask 0x%08h", numbers[0], value,
+                            32'(numbers[1]), 32'(numbers[2])));
+        end
+        "cfg": begin
+          int ctx = int'(numbers[0]);
+          edit_config[ctx].width = int'(numbers[1]);
+          edit_config[ctx].height = int'(numbers[2]);
+          edit_config[ctx].refs = int'(numbers[3]);
+          edit_config[ctx].range_x = int'(numbers[4]);
+          edit_config[ctx].range_y = int'(numbers[5]);
+          edit_config[ctx].thr_h = int'(numbers[6]);
+          edit_config[ctx].thr_v = int'(numbers[7]);
+          lite_write(context_register(ctx, CTX_CFG_SIZE), (32'(numbers[2]) << 16) | 32'(numbers[1]));
+          lite_write(context_register(ctx, CTX_CFG_SEARCH),
+                     (32'(numbers[3]) << 24) | (32'(numbers[5]) << 16) | 32'(numbers[4]));
+          lite_write(context_register(ctx, CTX_CFG_TEMPORAL), (32'(numbers[7]) << 8) | 32'(numbers[6]));
+        end
+        "qp": begin
+          int ctx = int'(numbers[0]);
+          logic [15:0] row = 16'(8 * numbers[1]);
+          lite_write(context_register(ctx, CTX_QP_THR + row), (32'(numbers[3]) << 16) | 32'(numbers[2] & 16'hffff));
+          lite_write(context_register(ctx, CTX_QP_LAMBDA + row), 32'(numbers[4] & 16'hffff));
+        end
+        "commit": begin
+          int ctx = int'(numbers[0]);
+          lite_write(context_register(ctx, CTX_COMMIT), 32'h1);
+          if (config_valid(edit_config[ctx])) committed_config[ctx] = edit_config[ctx];
+        end
+        "ring": begin
+          int ctx = int'(numbers[0]);
+          ring_base[ctx] = addr_t'(numbers[1]);
+          ring_size[ctx] = int'(numbers[2]);
+          ring_tail[ctx] = 0;
+          lite_write(context_register(ctx, CTX_RING_BASE_HI), 32'((numbers[1] >> 32) & 8'hff));
+          lite_write(context_register(ctx, CTX_RING_SIZE), 32'(numbers[2]));
+          lite_write(context_register(ctx, CTX_RING_BASE_LO), 32'(numbers[1]));
+        end
+        "enable": begin
+          if (use_irq) lite_write(REG_IRQ_ENABLE, 32'h1);
+          lite_write(REG_CTRL, 32'h1);
+        end
+        "submit":
+          submit(int'(numbers[0]), numbers[1], int'(numbers[2]), int'(numbers[3]), addr_t'(numbers[4]),
+                 addr_t'(numbers[5]), addr_t'(numbers[6]), addr_t'(numbers[7]), addr_t'(numbers[8]),
+                 addr_t'(numbers[9]), addr_t'(numbers[10]));
+        "wait": wait_completion(int'(numbers[0]), numbers[1], int'(numbers[2]), int'(numbers[3]), any_ctus);
+        "slverr": begin
+          read_error_lo.push_back(addr_t'(numbers[0]));
+          read_error_hi.push_back(addr_t'(numbers[1]));
+        end
+        "wslverr": begin
+          write_error_lo.push_back(addr_t'(numbers[0]));
+          write_error_hi.push_back(addr_t'(numbers[1]));
+        end
+        "idle": idle(int'(numbers[0]));
+        "abort": lite_write(context_register(int'(numbers[0]), CTX_ABORT), 32'h1);
+        "reset": apply_reset(int'(numbers[0]));
+        "end": break;
+        default: ;
+      endcase
+    end
+    $fclose(file);
+  endtask
+
+  // reset in the middle of traffic
+  function automatic void clear_run_state();
+    pictures.delete();
+    foreach (completions[ctx]) completions[ctx].delete();
+    foreach (notify_seen[ctx]) notify_seen[ctx].delete();
+    foreach (ring_tail[ctx]) begin
+      ring_tail[ctx] = 0;
+      ring_size[ctx] = 0;
+      ring_base[ctx] = 0;
+    end
+    dut_written.delete();
+    pictures_outstanding = 0;
+    host_waiting = 1'b0;
+    notify_count = 0;
+  endfunction
+
+  task automatic apply_reset(int cycles);
+    logic [31:0] id;
+    check(pictures_outstanding > 0, "reset is applied while pictures are in flight");
+    $display("reset: rst_n asserted at cycle %0d for %0d cycles with %0d pictures outstanding", cycle, cycles,
+             pictures_outstanding);
+    rst_n <= 1'b0;
+    lite_drop();
+    repeat (cycles) @(posedge clk);
+    clear_run_state();
+    host_abort = 1'b0;
+
+    // first access as rst_n rises, refused until the synchronizer lets go
+    rst_n <= 1'b1;
+    lite_read(REG_ID, id);
+    check(id == ID_VALUE, $sformatf("ID after reset reads 0x%08h", id));
+  endtask
+
+  // case files
+  task automatic load_case();
+    int count;
+    bit ok;
+    int file;
+    string line;
+    string words[$];
+
+    count = load_beats({case_dir, "/memory.hex"}, memory, ok);
+    check(ok, $sformatf("%s/memory.hex loads", case_dir));
+    $display("case: %0d memory beats", count);
+    count = load_beats({case_dir, "/expected.hex"}, expected, ok);
+    check(ok && count > 0, $sformatf("%s/expected.hex loads", case_dir));
+    $display("case: %0d expected beats", count);
+
+    file = $fopen({case_dir, "/notify.txt"}, "r");
+    check(file != 0, $sformatf("%s/notify.txt opens", case_dir));
+    if (file != 0) begin
+      while ($fgets(line, file) > 0) begin
+        notify_beat_t beat;
+        bit ok_ctx;
+        bit ok_poc;
+        bit ok_ctu;
+        split_words(line, words);
+        if (words.size() == 0) continue;
+        if (words.size() == 3) begin
+          beat.ctx = int'(parse_number(words[0], ok_ctx));
+          beat.poc = parse_number(words[1], ok_poc);
+          beat.ctu = int'(parse_number(words[2], ok_ctu));
+        end
+        if (words.size() != 3 || !ok_ctx || !ok_poc || !ok_ctu || beat.ctx < 0 || beat.ctx >= CONTEXT_COUNT_MAX) begin
+          check(1'b0, $sformatf("notify.txt line cannot be parsed: %s", line));
+          continue;
+        end
+        notify_expected[beat.ctx].push_back(beat);
+      end
+      $fclose(file);
+    end
+
+    file = $fopen({case_dir, "/info.txt"}, "r");
+    check(file != 0, $sformatf("%s/info.txt opens", case_dir));
+    if (file != 0) begin
+      while ($fgets(line, file) > 0) begin
+        int split = -1;
+        string text = line;
+        while (text.len() > 0 && (text.getc(text.len() - 1) inside {"\n", 8'd13, " "})) text = text.substr(0, text.len() - 2);
+        if (text.len() == 0 || text.getc(0) == "#") continue;
+        for (int index = 0; index < text.len(); index++) if (text.getc(index) == "=" && split < 0) split = index;
+        if (split <= 0) begin
+          check(1'b0, $sformatf("info.txt line cannot be parsed: %s", line));
+          continue;
+        end
+        info[text.substr(0, split - 1)] = text.substr(split + 1, text.len() - 1);
+      end
+      $fclose(file);
+    end
+  endtask
+
+  // end of run
+  function automatic bit cut_short(addr_t address);
+    foreach (pictures[key]) begin
+      picture_t picture = pictures[key];
+      addr_t size = OUTPUT_BYTES_PER_CTU * addr_t'(picture.ctus);
+      if (address >= picture.out && address < picture.out + size) begin
+        addr_t offset = address - picture.out;
+        int ctu;
+        if (!picture.completed || picture.status == 0) return 1'b0;
+        if (offset < 2560 * addr_t'(picture.ctus)) ctu = int'(offset / 2560);
+        else ctu = int'(((offset - 2560 * addr_t'(picture.ctus)) % (1024 * addr_t'(picture.ctus))) / 512);
+        return ctu >= picture.ctus_done;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void final_checks();
+    int skipped = 0;
+    int mismatches = 0;
+    int stray = 0;
+
+    // memory against the model
+    foreach (expected[beat_index]) begin
+      addr_t address = beat_index << 5;
+      beat_t actual = read_beat(address);
+      if (actual != expected[beat_index]) begin
+        if (cut_short(address)) begin
+          skipped++;
+        end else begin
+          mismatches++;
+          if (mismatches <= 10)
+            $display("FAIL: end of run: 0x%0h holds %064h, expected %064h", address, actual, expected[beat_index]);
+        end
+      end
+    end
+    check(mismatches == 0, $sformatf("end of run: %0d of %0d expected beats differ", mismatches, expected.size()));
+    if (skipped > 0)
+      $display("note: %0d expected beats belong to CTUs that were never done because their picture ended early",
+               skipped);
+
+    // writes outside the model's beats
+    foreach (dut_written[beat_index])
+      if (!expected.exists(beat_index) && !cut_short(beat_index << 5)) begin
+        stray++;
+        if (stray <= 10) $display("FAIL: write to 0x%0h, which the model does not expect", beat_index << 5);
+      end
+    check(stray == 0, $sformatf("end of run: %0d beats written outside the expected regions", stray));
+
+    // notify beats, per context in order
+    for (int ctx = 0; ctx < CONTEXT_COUNT_MAX; ctx++) begin
+      notify_beat_t wanted[$];
+      for (int index = 0; index < notify_expected[ctx].size(); index++) begin
+        notify_beat_t beat = notify_expected[ctx][index];
+        string key = picture_key(beat.ctx, beat.poc);
+        if (pictures.exists(key) && pictures[key].completed && pictures[key].status != 0 &&
+            beat.ctu >= pictures[key].ctus_done)
+          continue;
+        wanted.push_back(beat);
+      end
+      check(wanted.size() == notify_seen[ctx].size(),
+            $sformatf("context %0d: %0d notify beats, expected %0d", ctx, notify_seen[ctx].size(), wanted.size()));
+      foreach (wanted[index]) begin
+        if (index >= notify_seen[ctx].size()) break;
+        if (wanted[index] != notify_seen[ctx][index]) begin
+          check(1'b0, $sformatf("context %0d notify beat %0d is POC %0d CTU %0d, expected POC %0d CTU %0d", ctx, index,
+                                notify_seen[ctx][index].poc, notify_seen[ctx][index].ctu, wanted[index].poc,
+                                wanted[index].ctu));
+          break;
+        end
+      end
+    end
+
+    // completions
+    foreach (pictures[key]) check(pictures[key].completed, $sformatf("picture %s has a completion entry", key));
+    for (int ctx = 0; ctx < CONTEXT_COUNT_MAX; ctx++)
+      check(completions[ctx].size() == 0,
+            $sformatf("context %0d: %0d completion entries the script never waited for", ctx, completions[ctx].size()));
+  endfunction
+
+  function automatic void print_measures();
+    real ctus = notify_count > 0 ? real'(notify_count) : 1.0;
+    if (notify_count > 0 && memory_model.descriptor_read_seen) begin
+      $display("measure: cycles_per_ctu=%0.2f", real'(last_notify_cycle - memory_model.first_descriptor_read) / ctus);
+      $display("measure: read_bytes_per_ctu=%0.1f", 32.0 * real'(memory_model.read_beats) / ctus);
+      $display("measure: write_bytes_per_ctu=%0.1f", 32.0 * real'(memory_model.write_beats) / ctus);
+    end else begin
+      $display("measure: cycles_per_ctu=unavailable");
+      $display("measure: read_bytes_per_ctu=unavailable");
+      $display("measure: write_bytes_per_ctu=unavailable");
+    end
+    measure_true_displacement();
+  endfunction
+
+  // share of textured blocks whose reference-0 vector is the pan
+  function automatic void measure_true_displacement();
+    int file;
+    string line;
+    string words[$];
+    int total = 0;
+    int hits = 0;
+    bit requested = $test$plusargs("require_true_displacement") ||
+                    (info.exists("true_displacement_required") && info["true_displacement_required"] != "0");
+    file = $fopen({case_dir, "/textured.txt"}, "r");
+    if (file == 0) begin
+      $display("measure: true_displacement_share=unavailable");
+      check(!requested, "true displacement share requested but textured.txt is missing");
+      return;
+    end
+    while ($fgets(line, file) > 0) begin
+      bit ok0;
+      bit ok1;
+      bit ok2;
+      bit ok3;
+      bit ok4;
+      bit ok5;
+      int ctx;
+      longint poc;
+      int ctu;
+      int block;
+      int dx;
+      int dy;
+      string key;
+      beat_t entry;
+      logic signed [15:0] vx;
+      logic signed [15:0] vy;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 6) begin
+        check(1'b0, $sformatf("textured.txt line cannot be parsed: %s", line));
+        continue;
+      end
+      ctx = int'(parse_number(words[0], ok0));
+      poc = parse_number(words[1], ok1);
+      ctu = int'(parse_number(words[2], ok2));
+      block = int'(parse_number(words[3], ok3));
+      dx = int'(parse_number(words[4], ok4));
+      dy = int'(parse_number(words[5], ok5));
+      key = picture_key(ctx, poc);
+      if (!(ok0 && ok1 && ok2 && ok3 && ok4 && ok5) || !pictures.exists(key) || block < 0 || block > 63) begin
+        check(1'b0, $sformatf("textured.txt line names no submitted picture: %s", line));
+        continue;
+      end
+      entry = read_beat(pictures[key].out + 2560 * addr_t'(pictures[key].ctus) + 512 * addr_t'(ctu) +
+                        8 * addr_t'(block));
+      vx = entry[64*((block % 4))+:16];
+      vy = entry[64*((block % 4))+16+:16];
+      total++;
+      if (int'(vx) == dx && int'(vy) == dy) hits++;
+    end
+    $fclose(file);
+    if (total == 0) begin
+      $display("measure: true_displacement_share=unavailable");
+      check(!requested, "true displacement share requested but textured.txt lists no block");
+    end else begin
+      $display("measure: true_displacement_share=%0.4f", real'(hits) / real'(total));
+    end
+  endfunction
+
+  // main sequence
+  initial begin
+    int value;
+    longint unsigned quiet_start;
+    int expected_notify;
+    logic [31:0] id;
+
+    if ($value$plusargs("case=%s", case_dir)) ;
+    if (!$value$plusargs("host=%s", host_path)) host_path = {case_dir, "/host.txt"};
+    if (!$value$plusargs("host_after_reset=%s", host_after_reset_path)) host_after_reset_path = host_path;
+    if ($value$plusargs("notify_ready=%d", value)) notify_ready_percent = value;
+    if ($value$plusargs("watchdog=%d", value)) watchdog_limit = longint'(value);
+    if ($value$plusargs("reset_at=%d", value)) reset_at = longint'(value);
+    if ($value$plusargs("reset_cycles=%d", value)) reset_cycles = value;
+    if ($value$plusargs("junk_seed=%d", value)) junk_seed = longint'(value);
+    if ($value$plusargs("seed=%d", value)) void'($urandom(value));
+    use_irq = $test$plusargs("irq");
+    verbose = $test$plusargs("verbose");
+    foreach (ring_base[ctx]) begin
+      ring_base[ctx] = 0;
+      ring_size[ctx] = 0;
+      ring_tail[ctx] = 0;
+      edit_config[ctx] = '{default: 0};
+      committed_config[ctx] = '{default: 0};
+    end
+    $display("tb_fme: %s build, case %s, notify ready %0d%%, watchdog %0d cycles", BUILD_NAME, case_dir,
+             notify_ready_percent, watchdog_limit);
+    if (case_dir == "") begin
+      check(1'b0, "no +case=<folder> given");
+      $display("%0d passed, %0d failed", checks_passed, checks_failed);
+      $fatal(1, "no case");
+    end
+    load_case();
+
+    // power-up reset
+    rst_n = 1'b0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    lite_read(REG_ID, id);
+    check(id == ID_VALUE, $sformatf("ID reads 0x%08h", id));
+
+    if (reset_at > 0) begin
+      fork
+        run_script(host_path);
+        begin
+          while (cycle < reset_at) @(posedge clk);
+          host_abort = 1'b1;
+        end
+      join
+      apply_reset(reset_cycles);
+      run_script(host_after_reset_path);
+    end else begin
+      run_script(host_path);
+    end
+
+    // let the last notify beats drain
+    expected_notify = 0;
+    foreach (notify_expected[ctx]) expected_notify += notify_expected[ctx].size();
+    quiet_start = cycle;
+    while (cycle - quiet_start < 2000 && notify_count < expected_notify) begin
+      automatic int previous_count = notify_count;
+      @(posedge clk);
+      if (notify_count != previous_count) quiet_start = cycle;
+    end
+    repeat (50) @(posedge clk);
+
+    final_checks();
+    print_measures();
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed > 0) $fatal(1, "testbench checks failed");
+    $finish;
+  end
+
+endmodule
