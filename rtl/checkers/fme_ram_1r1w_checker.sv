@@ -9,8 +9,7 @@ module fme_ram_1r1w_checker #(
     input logic [ADDR_W-1:0] ram_rd_addr_i,
     input logic [ WIDTH-1:0] ram_rd_data_o,
     input logic              ram_wr_en_i,
-    input logic [ADDR_W-1:0] ram_wr_addr_i,
-    input logic [ WIDTH-1:0] ram_wr_data_i
+    input logic [ADDR_W-1:0] ram_wr_addr_i
 );
 
   logic [1:0] checker_enables;

@@ -8,16 +8,13 @@ module fme_ram_sp_checker #(
     input logic              ram_en_i,
     input logic              ram_we_i,
     input logic [ADDR_W-1:0] ram_addr_i,
-    input logic [ WIDTH-1:0] ram_wdata_i,
     input logic [ WIDTH-1:0] ram_rdata_o
 );
 
   logic checker_read;
-  logic checker_write;
   bit   checker_armed_q;
 
   assign checker_read  = ram_en_i && !ram_we_i;
-  assign checker_write = ram_en_i && ram_we_i;
 
   // The memory has no reset, so checks start once the enable has first been known.
   always_ff @(posedge clk) begin

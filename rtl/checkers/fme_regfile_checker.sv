@@ -73,17 +73,14 @@ module fme_regfile_checker
 
   // Ports are checked from the first clock edge in reset, because flops hold unknown
   // values before it.
-  // cleared at time zero so a random start state cannot arm the check early
   logic checker_reset_seen_q;
-
-  initial checker_reset_seen_q = 1'b0;
 
   always_ff @(posedge clk) begin
     checker_reset_seen_q <= !rst_n;
   end
 
   always_comb begin
-    if (!rst_n && checker_reset_seen_q) begin
+    if (!rst_n && checker_reset_seen_q && $time > 0) begin
       regfile_reset_quiet_a :
       assert final (!s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready &&
                     !s_axil_rvalid && !irq)
