@@ -24,7 +24,6 @@ package fme_pkg;
   // picture geometry
   localparam int SAMPLE_W = 10;
   localparam int CTU_SIZE = 64;
-  localparam int CTU_SAMPLES = CTU_SIZE * CTU_SIZE;
   localparam int BEAT_SAMPLES = AXI_DATA_W / 16;
   localparam int PIC_DIM_W = 12;
   localparam int CTU_COORD_W = 6;
@@ -67,7 +66,7 @@ package fme_pkg;
   localparam int REFINE_RADIUS = 3;
   localparam int REFINE_OFFSETS = 49;
   localparam int FULL_ROW_SAMPLES = 70;
-  localparam int DEC_COLUMN_SAMPLES = 19;
+  localparam int DEC_COLUMN_SAMPLES = 23;
   localparam int MODE_W = 6;
   localparam int INTRA_LIST = 4;
   localparam int ANGULAR_BINS = 33;
@@ -83,12 +82,8 @@ package fme_pkg;
   localparam int PART_BASE_8 = 105;
 
   // output buffer
-  localparam int RECORD_SLOT_BYTES = 2560;
   localparam int MFIELD_CTU_BYTES = 512;
-  localparam int DEC_CTU_BYTES = 512;
-  localparam int LUMA_TILE_BYTES = 8192;
   localparam int DESCRIPTOR_BYTES = 64;
-  localparam int RECORD_BEATS_MAX = 1 + BLOCK_COUNT;
   localparam int MFIELD_BEATS = 16;
   localparam int DEC_BEATS = 16;
 

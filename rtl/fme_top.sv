@@ -458,10 +458,9 @@ module fme_top
     .win_rd_dec_beat_valid (rd_beat_valid[RD_CLIENT_WINDOW_DEC]),
     .win_rd_dec_beat       (rd_beat[RD_CLIENT_WINDOW_DEC]),
     .win_job_err_valid     (win_job_err_valid),
-    .win_job_err_slot      (win_job_err_slot)
+    .win_job_err_slot      (win_job_err_slot),
+    .win_job_slot_reading  (win_job_slot_reading)
   );
-
-  assign win_job_slot_reading = '0;
 
   // spatial and direction analysis
   fme_analysis u_analysis (

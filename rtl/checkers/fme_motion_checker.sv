@@ -106,6 +106,14 @@ module fme_motion_checker
   assert property (me_win_full_req_valid |-> win_me_fine_ready[me_win_full_req.ref_sel])
   else $error("motion: full read before fine ready");
 
+  motion_dec_known_a :
+  assert property (me_win_dec_req_valid |-> !$isunknown(me_win_dec_req))
+  else $error("motion: decimated read with unknown coordinates");
+
+  motion_full_known_a :
+  assert property (me_win_full_req_valid |-> !$isunknown(me_win_full_req))
+  else $error("motion: full read with unknown coordinates");
+
   motion_done_colmv_a :
   assert property (me_win_ctu_done |-> $past(win_me_colmv_ready))
   else $error("motion: CTU done before the co-located field was ready");

@@ -82,12 +82,25 @@ module fme_motion
   logic token_take;
   logic ref_last;
 
+  logic first_ref;
+  logic coarse_ref;
   logic coarse_start;
+  logic coarse_scan_idle;
+  logic coarse_launch_idle;
   logic coarse_done;
+  logic coarse_done_ref;
   mv_component_t coarse_best_x;
   mv_component_t coarse_best_y;
+  logic refine_load;
+  logic refine_load_idle;
+  logic refine_load_ref;
+  logic refine_load_order;
+  logic refine_next;
   logic refine_start;
   logic refine_done;
+  logic refine_begun_q;
+  logic [REF_COUNT-1:0] refine_loaded_q;
+  logic [REF_COUNT-1:0] coarse_finished_q;
   part_result_t [PART_COUNT-1:0] refine_part;
   logic coarse_engine_valid;
   dec_tile_t coarse_engine_source;
@@ -181,8 +194,12 @@ module fme_motion
         end
         CTU_COLMV: begin
           if (win_me_colmv_ready) begin
-            ref_q   <= !ctu_q.searched[0];
-            state_q <= (ctu_q.searched != '0) ? CTU_COARSE_WAIT : CTU_FINISH;
+            ref_q <= first_ref;
+            if (ctu_q.searched == '0) begin
+              state_q <= CTU_FINISH;
+            end else begin
+              state_q <= coarse_start ? CTU_COARSE_RUN : CTU_COARSE_WAIT;
+            end
           end
         end
         CTU_COARSE_WAIT: begin
@@ -190,25 +207,33 @@ module fme_motion
             state_q <= CTU_COARSE_RUN;
           end
         end
+        // the next search starts as soon as the engines are free, while this one drains
         CTU_COARSE_RUN: begin
-          if (coarse_done) begin
-            if (ref_last) begin
-              ref_q   <= !ctu_q.searched[0];
-              state_q <= CTU_REFINE_WAIT;
-            end else begin
-              ref_q   <= 1'b1;
-              state_q <= CTU_COARSE_WAIT;
+          if (ref_last) begin
+            if (coarse_launch_idle) begin
+              ref_q   <= first_ref;
+              state_q <= refine_start ? CTU_REFINE_RUN : CTU_REFINE_WAIT;
             end
+          end else if (coarse_scan_idle) begin
+            ref_q   <= 1'b1;
+            state_q <= coarse_start ? CTU_COARSE_RUN : CTU_COARSE_WAIT;
           end
         end
         CTU_REFINE_WAIT: begin
-          if (win_me_fine_ready[ref_q]) begin
+          if (refine_loaded_q[ref_q]) begin
             state_q <= CTU_REFINE_RUN;
           end
         end
         CTU_REFINE_RUN: begin
           if (refine_done) begin
-            state_q <= CTU_REFINE_STORE;
+            if (result_valid_q) begin
+              state_q <= CTU_REFINE_STORE;
+            end else if (ref_last) begin
+              state_q <= CTU_FINISH;
+            end else begin
+              ref_q   <= 1'b1;
+              state_q <= refine_loaded_q[1] ? CTU_REFINE_RUN : CTU_REFINE_WAIT;
+            end
           end
         end
         CTU_REFINE_STORE: begin
@@ -217,7 +242,7 @@ module fme_motion
               state_q <= CTU_FINISH;
             end else begin
               ref_q   <= 1'b1;
-              state_q <= CTU_REFINE_WAIT;
+              state_q <= refine_loaded_q[1] ? CTU_REFINE_RUN : CTU_REFINE_WAIT;
             end
           end
         end
@@ -232,8 +257,21 @@ module fme_motion
   end
 
   assign snapshot_start = (state_q == CTU_IDLE) && token_take;
-  assign coarse_start   = (state_q == CTU_COARSE_WAIT) && win_me_coarse_ready[ref_q];
-  assign refine_start   = (state_q == CTU_REFINE_WAIT) && win_me_fine_ready[ref_q];
+  // A search starts in the cycle its turn comes, so the anchor reaches the coarse search one
+  // cycle later, from the register written in that cycle.
+  assign first_ref = !ctu_q.searched[0];
+  assign coarse_ref = (state_q == CTU_COLMV) ? first_ref :
+      (state_q == CTU_COARSE_RUN) ? 1'b1 : ref_q;
+  assign coarse_start = win_me_coarse_ready[coarse_ref] && (
+      ((state_q == CTU_COLMV) && win_me_colmv_ready && (ctu_q.searched != '0)) ||
+      (state_q == CTU_COARSE_WAIT) ||
+      ((state_q == CTU_COARSE_RUN) && !ref_last && coarse_scan_idle));
+  // the refinement of the second reference follows the first one's store directly
+  assign refine_next = !ref_last && refine_loaded_q[1] && !result_valid_q &&
+      (((state_q == CTU_REFINE_RUN) && refine_done) || (state_q == CTU_REFINE_STORE));
+  assign refine_start = ((state_q == CTU_REFINE_WAIT) && refine_loaded_q[ref_q]) || refine_next ||
+      ((state_q == CTU_COARSE_RUN) && ref_last && coarse_launch_idle &&
+       refine_loaded_q[first_ref]);
   assign line_writeback = (state_q == CTU_FINISH) && !result_valid_q;
 
   // co-located vectors and anchors
@@ -266,9 +304,41 @@ module fme_motion
 
   // coarse results
   always_ff @(posedge clk) begin
-    if (state_q == CTU_COARSE_RUN && coarse_done) begin
-      coarse_x_q[ref_q] <= coarse_best_x;
-      coarse_y_q[ref_q] <= coarse_best_y;
+    if (coarse_done) begin
+      coarse_x_q[coarse_done_ref] <= coarse_best_x;
+      coarse_y_q[coarse_done_ref] <= coarse_best_y;
+    end
+  end
+
+  // refinement loads, each issued as soon as its predictors are known, so the first patch
+  // of a reference lands during the previous coarse search or refinement
+  assign refine_load_ref = !(ctu_q.searched[0] && !refine_loaded_q[0]);
+  assign refine_load_order = !refine_load_ref || !ctu_q.searched[0] || refine_begun_q;
+  assign refine_load = (state_q inside {CTU_COARSE_WAIT, CTU_COARSE_RUN, CTU_REFINE_WAIT,
+                                        CTU_REFINE_RUN, CTU_REFINE_STORE}) &&
+      ctu_q.searched[refine_load_ref] && !refine_loaded_q[refine_load_ref] &&
+      coarse_finished_q[refine_load_ref] && win_me_fine_ready[refine_load_ref] &&
+      refine_load_idle && refine_load_order;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coarse_finished_q <= '0;
+      refine_loaded_q   <= '0;
+      refine_begun_q    <= 1'b0;
+    end else if (token_take) begin
+      coarse_finished_q <= '0;
+      refine_loaded_q   <= '0;
+      refine_begun_q    <= 1'b0;
+    end else begin
+      if (coarse_done) begin
+        coarse_finished_q[coarse_done_ref] <= 1'b1;
+      end
+      if (refine_load) begin
+        refine_loaded_q[refine_load_ref] <= 1'b1;
+      end
+      if (refine_start) begin
+        refine_begun_q <= 1'b1;
+      end
     end
   end
 
@@ -278,7 +348,7 @@ module fme_motion
       .clk                      (clk),
       .rst_n                    (rst_n),
       .ctl_coarse_start         (coarse_start),
-      .ctl_coarse_ref           (ref_q),
+      .ctl_coarse_ref           (coarse_ref),
       .ctl_coarse_tile          (tile_q),
       .ctl_coarse_rows          (5'(ctu_q.tag.height_in[IN_CTU_W-1:2])),
       .ctl_coarse_columns       (5'(ctu_q.tag.width_in[IN_CTU_W-1:2])),
@@ -288,7 +358,10 @@ module fme_motion
       .ctl_coarse_range_y       (ctu_q.range_y),
       .ctl_coarse_anchor_x      (anchor_q[ref_q].mvx >>> 2),
       .ctl_coarse_anchor_y      (anchor_q[ref_q].mvy >>> 2),
+      .coarse_ctl_scan_idle     (coarse_scan_idle),
+      .coarse_ctl_launch_idle   (coarse_launch_idle),
       .coarse_ctl_done          (coarse_done),
+      .coarse_ctl_done_ref      (coarse_done_ref),
       .coarse_ctl_best_x        (coarse_best_x),
       .coarse_ctl_best_y        (coarse_best_y),
       .coarse_engine_valid      (coarse_engine_valid),
@@ -318,19 +391,19 @@ module fme_motion
     // spatial predictor order A1, B0, B1, B2
     spatial_x   = '0;
     spatial_y   = '0;
-    if (snapshot.left[ref_q][left_index].valid) begin
-      spatial_x = snapshot.left[ref_q][left_index].mvx;
-      spatial_y = snapshot.left[ref_q][left_index].mvy;
-    end else if (snapshot.above_right[ref_q].valid &&
+    if (snapshot.left[refine_load_ref][left_index].valid) begin
+      spatial_x = snapshot.left[refine_load_ref][left_index].mvx;
+      spatial_y = snapshot.left[refine_load_ref][left_index].mvy;
+    end else if (snapshot.above_right[refine_load_ref].valid &&
         (ctu_q.tag.width_in == IN_CTU_W'(CTU_SIZE))) begin
-      spatial_x = snapshot.above_right[ref_q].mvx;
-      spatial_y = snapshot.above_right[ref_q].mvy;
-    end else if (snapshot.above[ref_q][above_index].valid) begin
-      spatial_x = snapshot.above[ref_q][above_index].mvx;
-      spatial_y = snapshot.above[ref_q][above_index].mvy;
-    end else if (snapshot.above_left[ref_q].valid) begin
-      spatial_x = snapshot.above_left[ref_q].mvx;
-      spatial_y = snapshot.above_left[ref_q].mvy;
+      spatial_x = snapshot.above_right[refine_load_ref].mvx;
+      spatial_y = snapshot.above_right[refine_load_ref].mvy;
+    end else if (snapshot.above[refine_load_ref][above_index].valid) begin
+      spatial_x = snapshot.above[refine_load_ref][above_index].mvx;
+      spatial_y = snapshot.above[refine_load_ref][above_index].mvy;
+    end else if (snapshot.above_left[refine_load_ref].valid) begin
+      spatial_x = snapshot.above_left[refine_load_ref].mvx;
+      spatial_y = snapshot.above_left[refine_load_ref].mvy;
     end
   end
 
@@ -339,12 +412,12 @@ module fme_motion
     mv_component_t limit_y;
     limit_x = mv_component_t'({1'b0, ctu_q.limit_x});
     limit_y = mv_component_t'({1'b0, ctu_q.limit_y});
-    candidate_x[0] = {coarse_x_q[ref_q][MV_W-3:0], 2'b00};
-    candidate_y[0] = {coarse_y_q[ref_q][MV_W-3:0], 2'b00};
+    candidate_x[0] = {coarse_x_q[refine_load_ref][MV_W-3:0], 2'b00};
+    candidate_y[0] = {coarse_y_q[refine_load_ref][MV_W-3:0], 2'b00};
     candidate_x[1] = spatial_x;
     candidate_y[1] = spatial_y;
-    candidate_x[2] = centre_q[ref_q].mvx;
-    candidate_y[2] = centre_q[ref_q].mvy;
+    candidate_x[2] = centre_q[refine_load_ref].mvx;
+    candidate_y[2] = centre_q[refine_load_ref].mvy;
     for (int p = 0; p < 3; p++) begin
       if (candidate_x[p] > limit_x) begin
         candidate_x[p] = limit_x;
@@ -377,18 +450,20 @@ module fme_motion
   ) u_refine (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .ctl_refine_load         (refine_load),
       .ctl_refine_start        (refine_start),
-      .ctl_refine_ref          (ref_q),
+      .ctl_refine_ref          (refine_load_ref),
       .ctl_refine_entry        (ctu_q.entry),
       .ctl_refine_cx           (ctu_q.tag.cx),
       .ctl_refine_cy           (ctu_q.tag.cy),
       .ctl_refine_block_columns(block_columns),
       .ctl_refine_block_rows   (block_rows),
-      .ctl_refine_anchor_x     (anchor_q[ref_q].mvx),
-      .ctl_refine_anchor_y     (anchor_q[ref_q].mvy),
+      .ctl_refine_anchor_x     (anchor_q[refine_load_ref].mvx),
+      .ctl_refine_anchor_y     (anchor_q[refine_load_ref].mvy),
       .ctl_refine_predictors   (predictor_count),
       .ctl_refine_predictor_x  (predictor_x),
       .ctl_refine_predictor_y  (predictor_y),
+      .refine_ctl_load_idle    (refine_load_idle),
       .refine_ctl_done         (refine_done),
       .refine_ctl_part         (refine_part),
       .refine_engine_valid     (refine_engine_valid),
@@ -502,7 +577,8 @@ module fme_motion
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == CTU_REFINE_STORE && !result_valid_q) begin
+    if (((state_q == CTU_REFINE_STORE) || ((state_q == CTU_REFINE_RUN) && refine_done)) &&
+        !result_valid_q) begin
       result_q.part[ref_q] <= refine_part;
     end
     if (state_q == CTU_FINISH && !result_valid_q) begin

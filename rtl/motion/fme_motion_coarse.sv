@@ -16,7 +16,10 @@ module fme_motion_coarse
     input logic [4:0] ctl_coarse_range_y,
     input mv_component_t ctl_coarse_anchor_x,
     input mv_component_t ctl_coarse_anchor_y,
+    output logic coarse_ctl_scan_idle,
+    output logic coarse_ctl_launch_idle,
     output logic coarse_ctl_done,
+    output logic coarse_ctl_done_ref,
     output mv_component_t coarse_ctl_best_x,
     output mv_component_t coarse_ctl_best_y,
     output logic coarse_engine_valid,
@@ -35,11 +38,16 @@ module fme_motion_coarse
   localparam int KEY_W = 43;
   localparam int DEC_COORD_W = PIC_DIM_W - 1;
   localparam int COLUMN_W = 8;
+  localparam int PASS_ROWS = 4;
 
   typedef logic signed [DEC_COORD_W-1:0] dec_coord_t;
 
   typedef struct packed {
     logic          candidate;
+    logic          turn;
+    logic          ref_sel;
+    logic          first;
+    logic          last;
     mv_component_t dx;
     mv_component_t dy_base;
     logic [2:0]    lanes;
@@ -47,11 +55,20 @@ module fme_motion_coarse
   } column_meta_t;
 
   typedef struct packed {
+    logic          ref_sel;
+    logic          first;
+    logic          last;
     mv_component_t dx;
     mv_component_t dy_base;
     logic [2:0]    lanes;
     logic [1:0]    lane;
   } launch_meta_t;
+
+  typedef struct packed {
+    logic ref_sel;
+    logic first;
+    logic last;
+  } pick_meta_t;
 
   typedef struct packed {
     logic [SAD_W-1:0] sad;
@@ -75,13 +92,16 @@ module fme_motion_coarse
   dec_tile_t scan_tile_q;
   logic [DEC_TILE-1:0] scan_row_mask_q;
   logic [DEC_TILE-1:0] scan_column_mask_q;
-  mv_component_t scan_anchor_x_q;
-  mv_component_t scan_anchor_y_q;
+  logic anchor_take_q;
+  mv_component_t [REF_COUNT-1:0] scan_anchor_x_q;
+  mv_component_t [REF_COUNT-1:0] scan_anchor_y_q;
   logic scan_issue;
   logic scan_pass_last;
   logic scan_column_last;
   logic scan_reverse;
   logic scan_candidate;
+  logic scan_turn;
+  logic scan_first;
   mv_component_t scan_dy_base;
   logic signed [MV_W+1:0] scan_lanes_left;
   logic [2:0] scan_lanes;
@@ -103,6 +123,8 @@ module fme_motion_coarse
   // engine metadata
   logic [ENGINE_LATENCY-1:0] engine_meta_valid_q;
   launch_meta_t engine_meta_q[ENGINE_LATENCY];
+  launch_meta_t launch_engine_meta;
+  launch_meta_t lane_meta;
 
   // candidate compare
   logic [ENGINES-1:0] lane_valid_s1;
@@ -112,13 +134,15 @@ module fme_motion_coarse
   mv_component_t [ENGINES-1:0] lane_dx;
   mv_component_t [ENGINES-1:0] lane_dy;
   logic [ENGINES-1:0][KEY_W-1:0] lane_rank;
+  pick_meta_t pick_meta_s1;
+  pick_meta_t pick_meta_s2;
   logic pick_valid_s2;
   coarse_key_t pick_key_s2;
   logic pick_valid_d;
   coarse_key_t pick_key_d;
   coarse_key_t best_q;
   logic done_q;
-  logic coarse_busy;
+  logic done_ref_q;
 
   // scan geometry
   assign scan_reverse = scan_pass_q[0];
@@ -128,6 +152,8 @@ module fme_motion_coarse
       (MV_W + 2)'(scan_dy_base) + (MV_W + 2)'(1);
   assign scan_lanes = (scan_lanes_left > 4) ? 3'd4 : scan_lanes_left[2:0];
   assign scan_candidate = scan_column_q >= COLUMN_W'(DEC_TILE - 1);
+  assign scan_turn = (scan_pass_q != '0) && (scan_column_q == COLUMN_W'(DEC_TILE - 1));
+  assign scan_first = (scan_pass_q == '0) && (scan_column_q == COLUMN_W'(DEC_TILE - 1));
   assign scan_dx = scan_reverse ?
       mv_component_t'(signed'({4'b0, scan_range_x_q})) + mv_component_t'(DEC_TILE - 1) -
       mv_component_t'(signed'({2'b0, scan_column_q})) :
@@ -158,8 +184,9 @@ module fme_motion_coarse
         if (ENGINES == 1 && scan_candidate) begin
           scan_gap_q <= 2'(scan_lanes - 3'd1);
         end
+        // the next pass starts on the columns already held, its rows shifted up
         if (scan_column_last) begin
-          scan_column_q <= '0;
+          scan_column_q <= COLUMN_W'(DEC_TILE - 1);
           scan_pass_q   <= scan_pass_q + 4'd1;
           if (scan_pass_last) begin
             scan_active_q <= 1'b0;
@@ -182,8 +209,6 @@ module fme_motion_coarse
       scan_range_y_q  <= ctl_coarse_range_y;
       scan_columns_q  <= COLUMN_W'({ctl_coarse_range_x, 1'b0}) + COLUMN_W'(DEC_TILE - 1);
       scan_passes_q   <= 4'(ctl_coarse_range_y[4:1]);
-      scan_anchor_x_q <= ctl_coarse_anchor_x;
-      scan_anchor_y_q <= ctl_coarse_anchor_y;
       for (int i = 0; i < DEC_TILE; i++) begin
         scan_row_mask_q[i]    <= 5'(i) < ctl_coarse_rows;
         scan_column_mask_q[i] <= 5'(i) < ctl_coarse_columns;
@@ -191,8 +216,24 @@ module fme_motion_coarse
     end
   end
 
+  // anchor, given in the cycle after the start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_take_q <= 1'b0;
+    end else begin
+      anchor_take_q <= ctl_coarse_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (anchor_take_q) begin
+      scan_anchor_x_q[scan_ref_q] <= ctl_coarse_anchor_x;
+      scan_anchor_y_q[scan_ref_q] <= ctl_coarse_anchor_y;
+    end
+  end
+
   // column request
-  assign me_win_dec_req_valid = scan_issue;
+  assign me_win_dec_req_valid = scan_issue && !scan_turn;
   assign me_win_dec_req.ref_sel = scan_ref_q;
   assign me_win_dec_req.x = scan_request_x;
   assign me_win_dec_req.y = scan_origin_y_q + dec_coord_t'(scan_dy_base);
@@ -208,6 +249,10 @@ module fme_motion_coarse
   always_ff @(posedge clk) begin
     column_meta_q[0] <= '{
         candidate: scan_candidate,
+        turn: scan_turn,
+        ref_sel: scan_ref_q,
+        first: scan_first,
+        last: scan_pass_last && scan_column_last,
         dx: scan_dx,
         dy_base: scan_dy_base,
         lanes: scan_lanes,
@@ -221,11 +266,15 @@ module fme_motion_coarse
   assign column_arrive = column_valid_q[WIN_DEC_LATENCY-1];
   assign column_arrive_meta = column_meta_q[WIN_DEC_LATENCY-1];
 
-  // reference register, shifting one column per arrival
+  // reference register, one column per arrival or one pass of rows at a turn
   always_ff @(posedge clk) begin
     if (column_arrive) begin
       for (int i = 0; i < REG_ROWS; i++) begin
-        if (column_arrive_meta.reverse) begin
+        if (column_arrive_meta.turn) begin
+          if (i + PASS_ROWS < REG_ROWS) begin
+            window_q[i] <= window_q[i+PASS_ROWS];
+          end
+        end else if (column_arrive_meta.reverse) begin
           window_q[i] <= {window_q[i][DEC_TILE-2:0], win_me_dec_column[i]};
         end else begin
           window_q[i] <= {win_me_dec_column[i], window_q[i][DEC_TILE-1:1]};
@@ -249,6 +298,9 @@ module fme_motion_coarse
 
   always_ff @(posedge clk) begin
     if (column_arrive && column_arrive_meta.candidate) begin
+      launch_meta_q.ref_sel <= column_arrive_meta.ref_sel;
+      launch_meta_q.first   <= column_arrive_meta.first;
+      launch_meta_q.last    <= column_arrive_meta.last;
       launch_meta_q.dx      <= column_arrive_meta.dx;
       launch_meta_q.dy_base <= column_arrive_meta.dy_base;
       launch_meta_q.lanes   <= column_arrive_meta.lanes;
@@ -284,34 +336,42 @@ module fme_motion_coarse
     end
   end
 
+  // one engine marks only its first and last lanes
+  always_comb begin
+    launch_engine_meta = launch_meta_q;
+    launch_engine_meta.first = launch_meta_q.first && (launch_meta_q.lane == '0);
+    launch_engine_meta.last = launch_meta_q.last && launch_last;
+  end
+
   always_ff @(posedge clk) begin
-    engine_meta_q[0] <= launch_meta_q;
+    engine_meta_q[0] <= launch_engine_meta;
     for (int s = 1; s < ENGINE_LATENCY; s++) begin
       engine_meta_q[s] <= engine_meta_q[s-1];
     end
   end
 
   // lane keys
+  assign lane_meta = engine_meta_q[ENGINE_LATENCY-1];
+
   for (genvar e = 0; e < ENGINES; e++) begin : g_lane
-    assign lane_dx[e] = engine_meta_q[ENGINE_LATENCY-1].dx;
-    assign lane_dy[e] = engine_meta_q[ENGINE_LATENCY-1].dy_base +
-        mv_component_t'((ENGINES > 1) ? e : int'(engine_meta_q[ENGINE_LATENCY-1].lane));
+    assign lane_dx[e] = lane_meta.dx;
+    assign lane_dy[e] = lane_meta.dy_base +
+        mv_component_t'((ENGINES > 1) ? e : int'(lane_meta.lane));
 
     fme_motion_tie_key #(
         .KEY_W(KEY_W)
     ) u_key (
         .key_vector_x(lane_dx[e]),
         .key_vector_y(lane_dy[e]),
-        .key_anchor_x(scan_anchor_x_q),
-        .key_anchor_y(scan_anchor_y_q),
+        .key_anchor_x(scan_anchor_x_q[lane_meta.ref_sel]),
+        .key_anchor_y(scan_anchor_y_q[lane_meta.ref_sel]),
         .key_rank    (lane_rank[e])
     );
 
     always_comb begin
       logic [1:0] lane;
-      lane = (ENGINES > 1) ? 2'(e) : engine_meta_q[ENGINE_LATENCY-1].lane;
-      lane_valid_d[e] = engine_meta_valid_q[ENGINE_LATENCY-1] &&
-          (3'(lane) < engine_meta_q[ENGINE_LATENCY-1].lanes);
+      lane = (ENGINES > 1) ? 2'(e) : lane_meta.lane;
+      lane_valid_d[e] = engine_meta_valid_q[ENGINE_LATENCY-1] && (3'(lane) < lane_meta.lanes);
       lane_key_d[e].sad = SAD_W'(engine_coarse_sad[e][0]) + SAD_W'(engine_coarse_sad[e][1]) +
           SAD_W'(engine_coarse_sad[e][2]) + SAD_W'(engine_coarse_sad[e][3]);
       lane_key_d[e].rank = lane_rank[e];
@@ -329,7 +389,8 @@ module fme_motion_coarse
   end
 
   always_ff @(posedge clk) begin
-    lane_key_s1 <= lane_key_d;
+    lane_key_s1  <= lane_key_d;
+    pick_meta_s1 <= '{ref_sel: lane_meta.ref_sel, first: lane_meta.first, last: lane_meta.last};
   end
 
   // least key of the lanes, as a two-level tree
@@ -378,35 +439,34 @@ module fme_motion_coarse
   end
 
   always_ff @(posedge clk) begin
-    pick_key_s2 <= pick_key_d;
+    pick_key_s2  <= pick_key_d;
+    pick_meta_s2 <= pick_meta_s1;
   end
 
-  // running best
+  // Running best, restarted by the first candidate of each search, so the next search can
+  // start while this one drains. The done pulse shows the final best of its own search.
   always_ff @(posedge clk) begin
-    if (ctl_coarse_start) begin
-      best_q.sad  <= '1;
-      best_q.rank <= '1;
-      best_q.dx   <= '0;
-      best_q.dy   <= '0;
-    end else if (pick_valid_s2 &&
-        ({pick_key_s2.sad, pick_key_s2.rank} < {best_q.sad, best_q.rank})) begin
+    if (pick_valid_s2 && (pick_meta_s2.first ||
+        ({pick_key_s2.sad, pick_key_s2.rank} < {best_q.sad, best_q.rank}))) begin
       best_q <= pick_key_s2;
     end
   end
 
-  assign coarse_busy = scan_active_q || (|column_valid_q) || launch_active_q ||
-      (|engine_meta_valid_q) || (|lane_valid_s1) || pick_valid_s2;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q <= 1'b0;
+      done_q     <= 1'b0;
+      done_ref_q <= 1'b0;
     end else begin
-      done_q <= ctl_coarse_start || (done_q && coarse_busy);
+      done_q     <= pick_valid_s2 && pick_meta_s2.last;
+      done_ref_q <= pick_meta_s2.ref_sel;
     end
   end
 
-  assign coarse_ctl_done   = done_q && !coarse_busy && !ctl_coarse_start;
-  assign coarse_ctl_best_x = best_q.dx;
-  assign coarse_ctl_best_y = best_q.dy;
+  assign coarse_ctl_scan_idle   = !scan_active_q;
+  assign coarse_ctl_launch_idle = !scan_active_q && !(|column_valid_q) && !launch_active_q;
+  assign coarse_ctl_done        = done_q;
+  assign coarse_ctl_done_ref    = done_ref_q;
+  assign coarse_ctl_best_x      = best_q.dx;
+  assign coarse_ctl_best_y      = best_q.dy;
 
 endmodule

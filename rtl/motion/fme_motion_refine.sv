@@ -5,6 +5,7 @@ module fme_motion_refine
 ) (
     input logic clk,
     input logic rst_n,
+    input logic ctl_refine_load,
     input logic ctl_refine_start,
     input logic ctl_refine_ref,
     input logic [SRC_ENTRY_W-1:0] ctl_refine_entry,
@@ -17,6 +18,7 @@ module fme_motion_refine
     input logic [1:0] ctl_refine_predictors,
     input mv_component_t [2:0] ctl_refine_predictor_x,
     input mv_component_t [2:0] ctl_refine_predictor_y,
+    output logic refine_ctl_load_idle,
     output logic refine_ctl_done,
     output part_result_t [PART_COUNT-1:0] refine_ctl_part,
     output logic refine_engine_valid,
@@ -71,7 +73,7 @@ module fme_motion_refine
     mv_component_t vector_y;
   } launch_meta_t;
 
-  // job parameters
+  // job parameters, taken by the loads first and by the compute when it starts
   logic job_ref_q;
   logic [SRC_ENTRY_W-1:0] job_entry_q;
   full_coord_t job_origin_x_q;
@@ -83,6 +85,13 @@ module fme_motion_refine
   logic [7:0] job_block_rows_q;
   mv_component_t job_anchor_x_q;
   mv_component_t job_anchor_y_q;
+  logic [1:0] compute_predictors_q;
+  mv_component_t [2:0] compute_predictor_x_q;
+  mv_component_t [2:0] compute_predictor_y_q;
+  logic [7:0] compute_block_columns_q;
+  logic [7:0] compute_block_rows_q;
+  mv_component_t compute_anchor_x_q;
+  mv_component_t compute_anchor_y_q;
 
   // load sequencer
   logic load_active_q;
@@ -147,7 +156,7 @@ module fme_motion_refine
   endfunction
 
   always_ff @(posedge clk) begin
-    if (ctl_refine_start) begin
+    if (ctl_refine_load) begin
       job_ref_q           <= ctl_refine_ref;
       job_entry_q         <= ctl_refine_entry;
       job_origin_x_q      <= full_coord_t'({ctl_refine_cx, 6'b0});
@@ -159,6 +168,18 @@ module fme_motion_refine
       job_block_rows_q    <= ctl_refine_block_rows;
       job_anchor_x_q      <= ctl_refine_anchor_x;
       job_anchor_y_q      <= ctl_refine_anchor_y;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_refine_start) begin
+      compute_predictors_q    <= job_predictors_q;
+      compute_predictor_x_q   <= job_predictor_x_q;
+      compute_predictor_y_q   <= job_predictor_y_q;
+      compute_block_columns_q <= job_block_columns_q;
+      compute_block_rows_q    <= job_block_rows_q;
+      compute_anchor_x_q      <= job_anchor_x_q;
+      compute_anchor_y_q      <= job_anchor_y_q;
     end
   end
 
@@ -176,12 +197,9 @@ module fme_motion_refine
       load_step_q     <= '0;
       load_bank_q     <= 1'b0;
       load_row_q      <= '0;
-    end else if (ctl_refine_start) begin
-      load_active_q   <= 1'b0;
+    end else if (ctl_refine_load) begin
       load_finished_q <= 1'b0;
       load_step_q     <= '0;
-      load_bank_q     <= 1'b0;
-      load_row_q      <= '0;
     end else if (load_begin) begin
       load_active_q <= 1'b1;
       load_row_q    <= '0;
@@ -263,12 +281,12 @@ module fme_motion_refine
   assign compute_step_end = compute_active_q && (compute_offset_q == 6'(REFINE_OFFSETS - 1));
   assign compute_step_next = step_advance(compute_step_q);
   assign compute_step_last = (int'(compute_step_q.group) == GROUPS - 1) &&
-      (compute_step_q.band == 2'd3) && (compute_step_q.predictor + 2'd1 == job_predictors_q);
+      (compute_step_q.band == 2'd3) && (compute_step_q.predictor + 2'd1 == compute_predictors_q);
 
+  // the banks keep alternating from one job to the next, so the next job loads during
+  // the last step of this one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_full_q <= '0;
-    end else if (ctl_refine_start) begin
       bank_full_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
@@ -292,10 +310,9 @@ module fme_motion_refine
       compute_offset_x_q <= '0;
       compute_offset_y_q <= '0;
     end else if (ctl_refine_start) begin
-      compute_active_q   <= 1'b0;
+      compute_active_q   <= bank_full_q[compute_bank_q];
       compute_finished_q <= 1'b0;
       compute_step_q     <= '0;
-      compute_bank_q     <= 1'b0;
       compute_offset_q   <= '0;
       compute_offset_x_q <= '0;
       compute_offset_y_q <= '0;
@@ -323,9 +340,9 @@ module fme_motion_refine
   assign launch_meta.band = compute_step_q.band;
   assign launch_meta.group = compute_step_q.group;
   assign launch_meta.offset = compute_offset_q;
-  assign launch_meta.vector_x = job_predictor_x_q[compute_step_q.predictor] +
+  assign launch_meta.vector_x = compute_predictor_x_q[compute_step_q.predictor] +
       mv_component_t'(compute_offset_x_q) - mv_component_t'(REFINE_RADIUS);
-  assign launch_meta.vector_y = job_predictor_y_q[compute_step_q.predictor] +
+  assign launch_meta.vector_y = compute_predictor_y_q[compute_step_q.predictor] +
       mv_component_t'(compute_offset_y_q) - mv_component_t'(REFINE_RADIUS);
 
   // shared engines, one 16-column stripe each
@@ -385,17 +402,17 @@ module fme_motion_refine
       .refine_partition_offset  (engine_meta_q[ENGINE_LATENCY-1].offset),
       .refine_partition_vector_x(engine_meta_q[ENGINE_LATENCY-1].vector_x),
       .refine_partition_vector_y(engine_meta_q[ENGINE_LATENCY-1].vector_y),
-      .refine_partition_anchor_x(job_anchor_x_q),
-      .refine_partition_anchor_y(job_anchor_y_q),
-      .refine_partition_columns (job_block_columns_q),
-      .refine_partition_rows    (job_block_rows_q),
+      .refine_partition_anchor_x(compute_anchor_x_q),
+      .refine_partition_anchor_y(compute_anchor_y_q),
+      .refine_partition_columns (compute_block_columns_q),
+      .refine_partition_rows    (compute_block_rows_q),
       .partition_refine_busy    (partition_busy),
       .partition_refine_part    (refine_ctl_part)
   );
 
-  assign refine_busy = !load_finished_q || load_active_q || (|row_valid_q) ||
-      (|source_valid_q) || compute_active_q || !compute_finished_q ||
-      (|engine_meta_valid_q) || partition_busy;
+  assign refine_ctl_load_idle = load_finished_q && !load_active_q;
+  assign refine_busy = compute_active_q || !compute_finished_q || (|engine_meta_valid_q) ||
+      partition_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,6 +422,8 @@ module fme_motion_refine
     end
   end
 
-  assign refine_ctl_done = done_q && !refine_busy && !ctl_refine_start;
+  // The next start can come in the cycle of this done, because the compute sequencer only
+  // turns busy at the start edge.
+  assign refine_ctl_done = done_q && !refine_busy;
 
 endmodule

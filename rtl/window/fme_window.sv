@@ -34,10 +34,12 @@ module fme_window
     input  logic                                              win_rd_dec_beat_valid,
     input  rd_beat_t                                          win_rd_dec_beat,
     output logic                                              win_job_err_valid,
-    output logic            [    SLOT_W-1:0]                  win_job_err_slot
+    output logic            [    SLOT_W-1:0]                  win_job_err_slot,
+    output logic            [SLOT_COUNT-1:0]                  win_job_slot_reading
 );
 
   localparam int DEC_CLIENTS = REF_COUNT + 1;
+  localparam int INFLIGHT_W = $clog2(READS_OUTSTANDING_MAX + 1);
 
   // picture queue
   logic [QUEUE_DEPTH-1:0][SLOT_W-1:0] queue_slot_q;
@@ -261,6 +263,7 @@ module fme_window
   logic [REF_COUNT-1:0] full_push_room;
   logic full_err_valid;
   logic [SLOT_W-1:0] full_err_slot;
+  logic full_burst_done;
 
   fme_window_arbiter #(
       .CLIENTS(REF_COUNT)
@@ -290,6 +293,7 @@ module fme_window
       .land_push_valid(full_push_valid),
       .land_push(full_push),
       .land_discard(full_discard),
+      .land_burst_done(full_burst_done),
       .land_err_valid(full_err_valid),
       .land_err_slot(full_err_slot)
   );
@@ -301,6 +305,7 @@ module fme_window
   logic [REF_COUNT-1:0] dec_tile_room;
   logic dec_err_valid;
   logic [SLOT_W-1:0] dec_err_slot;
+  logic dec_burst_done;
 
   fme_window_arbiter #(
       .CLIENTS(DEC_CLIENTS)
@@ -330,6 +335,7 @@ module fme_window
       .land_index(dec_land_index),
       .land_data(dec_land_data),
       .land_head(dec_land_head),
+      .land_burst_done(dec_burst_done),
       .land_err_valid(dec_err_valid),
       .land_err_slot(dec_err_slot)
   );
@@ -524,6 +530,56 @@ module fme_window
 
   assign win_job_err_valid = err_valid_q;
   assign win_job_err_slot  = err_slot_q;
+
+  // slots with fills still queued or bursts in flight
+  logic [SLOT_COUNT-1:0][INFLIGHT_W-1:0] full_inflight_q;
+  logic [SLOT_COUNT-1:0][INFLIGHT_W-1:0] dec_inflight_q;
+  logic [SLOT_COUNT-1:0] slot_queued;
+  logic [SLOT_COUNT-1:0] slot_reading_q;
+
+  always_comb begin
+    slot_queued = '0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      logic [QUEUE_INDEX_W-1:0] depth;
+      depth = QUEUE_INDEX_W'(entry) - head_seq_q[QUEUE_INDEX_W-1:0];
+      if (seq_t'(depth) < queue_count) begin
+        slot_queued[queue_slot_q[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // The burst slot is taken from the head of each landing queue, because a burst ends in
+  // request order.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_inflight_q <= '0;
+      dec_inflight_q  <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        full_inflight_q[slot] <= full_inflight_q[slot] +
+            INFLIGHT_W'(full_fire && (full_fire_burst.slot == SLOT_W'(slot))) -
+            INFLIGHT_W'(full_burst_done && (full_err_slot == SLOT_W'(slot)));
+        dec_inflight_q[slot] <= dec_inflight_q[slot] +
+            INFLIGHT_W'(dec_fire && (dec_fire_burst.slot == SLOT_W'(slot))) -
+            INFLIGHT_W'(dec_burst_done && (dec_err_slot == SLOT_W'(slot)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_reading_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        slot_reading_q[slot] <= slot_queued[slot] || (full_inflight_q[slot] != '0) ||
+            (dec_inflight_q[slot] != '0) ||
+            (full_fire && (full_fire_burst.slot == SLOT_W'(slot))) ||
+            (dec_fire && (dec_fire_burst.slot == SLOT_W'(slot)));
+      end
+    end
+  end
+
+  assign win_job_slot_reading = slot_reading_q;
 
   logic unused_window;
   assign unused_window = ^{dec_land_head, full_push_room, dec_tile_room, MAX_HEIGHT};

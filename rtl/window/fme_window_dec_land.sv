@@ -13,6 +13,7 @@ module fme_window_dec_land
     output logic        [           3:0] land_index,
     output logic        [AXI_DATA_W-1:0] land_data,
     output fill_burst_t                  land_head,
+    output logic                         land_burst_done,
     output logic                         land_err_valid,
     output logic        [    SLOT_W-1:0] land_err_slot
 );
@@ -62,7 +63,8 @@ module fme_window_dec_land
   end
 
   assign beat_last = (beat_index_q == 4'hf);
-  assign desc_pop  = beat_valid_q && beat_last;
+  assign desc_pop = beat_valid_q && beat_last;
+  assign land_burst_done = desc_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,6 +13,7 @@ module fme_window_full_land
     output logic        [REF_COUNT-1:0] land_push_valid,
     output full_write_t                 land_push,
     output logic        [REF_COUNT-1:0] land_discard,
+    output logic                        land_burst_done,
     output logic                        land_err_valid,
     output logic        [   SLOT_W-1:0] land_err_slot
 );
@@ -84,6 +85,7 @@ module fme_window_full_land
   assign beat_last = (beat_index_q == 4'hf);
   assign beat_addr = 13'(beat_row * BANK_WORDS) + 13'(beat_col_word >> 3);
   assign desc_pop = beat_valid_q && beat_last;
+  assign land_burst_done = desc_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

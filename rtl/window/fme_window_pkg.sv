@@ -24,7 +24,7 @@ package fme_window_pkg;
   localparam int DEC_GROUP_ROWS = 4;
   localparam int DEC_BANKS = DEC_RING_ROWS / DEC_GROUP_ROWS;
   localparam int DEC_BANK_W = 4;
-  localparam int DEC_READ_GROUPS = 6;
+  localparam int DEC_READ_GROUPS = 7;
   localparam int DEC_TILE_SLOTS = 3;
   localparam int DEC_BUFFER_TILES = 2;
 

@@ -8,6 +8,8 @@ module tb_fme_motion;
   localparam int PIC_H_MAX = 192;
   localparam int CTU_MAX = 16;
   localparam int WATCHDOG_CYCLES = 400000;
+  // engine cycles per CTU required at full range with two references
+  localparam int FULL_RANGE_CYCLES = (ENGINES > 1) ? 2406 : 9094;
 
   typedef struct {
     string name;
@@ -491,9 +493,18 @@ module tb_fme_motion;
       win_me_full_row[k] <= full_pipe_valid[WIN_FULL_LATENCY-2] ?
           SAMPLE_W'(luma(int'(request.ref_sel), int'(request.x) + k, int'(request.y))) : '1;
     end
+    // rows below the resident three tile rows come back as junk, as the ring may hold them
     for (int k = 0; k < DEC_COLUMN_SAMPLES; k++) begin
-      win_me_dec_column[k] <= dec_pipe_valid[WIN_DEC_LATENCY-2] ?
-          SAMPLE_W'(dec_sample(int'(column.ref_sel), int'(column.x), int'(column.y) + k)) : '1;
+      if (!dec_pipe_valid[WIN_DEC_LATENCY-2]) begin
+        win_me_dec_column[k] <= '1;
+      end else if (clamp(
+              int'(column.y) + k, 0, cur.height / 4 - 1
+          ) > 16 * (head_ctu / pic_cols) + 31) begin
+        win_me_dec_column[k] <= SAMPLE_W'(997 * k + 311);
+      end else begin
+        win_me_dec_column[k] <=
+            SAMPLE_W'(dec_sample(int'(column.ref_sel), int'(column.x), int'(column.y) + k));
+      end
     end
     full_pipe_valid[0] <= me_win_full_req_valid;
     full_pipe_req[0] <= me_win_full_req;
@@ -740,6 +751,11 @@ module tb_fme_motion;
         "case %-14s %0dx%0d range %0dx%0d refs %b colmv %0d: %0d CTUs, cycles per CTU mean %0d max %0d",
         cur.name, cur.width, cur.height, cur.range_x, cur.range_y, cur.ref_use, cur.colmv_use,
         pic_ctus, (pic_ctus > 1) ? interval_sum / (pic_ctus - 1) : 0, interval_max);
+    if (cur.name == "full_range" && interval_sum / (pic_ctus - 1) > FULL_RANGE_CYCLES) begin
+      $display("ERROR %s: cycles per CTU mean %0d, limit %0d", cur.name,
+               interval_sum / (pic_ctus - 1), FULL_RANGE_CYCLES);
+      errors++;
+    end
   endtask
 
   // token handshake, valid held until taken

@@ -53,6 +53,7 @@ module tb_fme_window #(
   rd_beat_t [CLIENTS-1:0] rd_beat;
   logic win_job_err_valid;
   logic [SLOT_W-1:0] win_job_err_slot;
+  logic [SLOT_COUNT-1:0] win_job_slot_reading;
 
   fme_window #(
       .MAX_WIDTH (MAX_WIDTH),
@@ -87,7 +88,8 @@ module tb_fme_window #(
       .win_rd_dec_beat_valid(rd_beat_valid[1]),
       .win_rd_dec_beat(rd_beat[1]),
       .win_job_err_valid(win_job_err_valid),
-      .win_job_err_slot(win_job_err_slot)
+      .win_job_err_slot(win_job_err_slot),
+      .win_job_slot_reading(win_job_slot_reading)
   );
 
   // test pictures
@@ -367,9 +369,20 @@ module tb_fme_window #(
     job_win_pic_valid = 1'b0;
   endtask
 
+  // the slot is freed only once the window has no reads left for it, as the job unit does
   task automatic retire(int p);
     int slot = pic_slot[p];
+    int waited = 0;
     repeat (ack_delay + 100) @(negedge clk);
+    while (win_job_slot_reading[slot]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WATCHDOG_CYCLES) begin
+        $error("picture %0d: slot %0d still reading after %0d cycles", p, slot, waited);
+        error_count++;
+        break;
+      end
+    end
     pic_acked[p] = pic_done_count[p];
     job_slot_state[slot].ctus_acked = 12'(pic_done_count[p]);
     job_slot_state[slot].ended = 1'b1;
@@ -393,6 +406,7 @@ module tb_fme_window #(
     int ref_sel;
     int x;
     int y;
+    int last_row;
   } read_t;
 
   read_t full_history[3];
@@ -430,8 +444,10 @@ module tb_fme_window #(
       r = dec_history[2];
       pic = pictures[r.picture];
       plane = pic.luma_plane[r.ref_sel];
+      // rows below the three resident tile rows are left unchecked
       for (int i = 0; i < DEC_COLUMN_SAMPLES; i++) begin
         logic [9:0] expected;
+        if (clamp(r.y + i, 0, pic.height / 4 - 1) > r.last_row) break;
         expected = dec[plane][clamp(r.y+i, 0, pic.height/4-1)][clamp(r.x, 0, pic.width/4-1)];
         if (win_me_dec_column[i] !== expected) begin
           $error("dec column ref %0d x %0d y %0d sample %0d: got %0d expected %0d", r.ref_sel, r.x,
@@ -491,6 +507,11 @@ module tb_fme_window #(
       end
     end
     pic_wait[p] += waited;
+    if (!win_job_slot_reading[pic_slot[p]]) begin
+      $error("picture %0d CTU %0d: slot %0d not reading while the picture is in the window", p,
+             index, pic_slot[p]);
+      error_count++;
+    end
 
     // co-located field of the head CTU
     for (int r = 0; r < REF_COUNT; r++) begin
@@ -518,7 +539,7 @@ module tb_fme_window #(
     for (int step = 0; step < ctu_cycles; step++) begin
       read_t full;
       read_t column;
-      full   = '{valid: 1'b0, picture: p, ref_sel: 0, x: 0, y: 0};
+      full   = '{valid: 1'b0, picture: p, ref_sel: 0, x: 0, y: 0, last_row: 16 * cy + 31};
       column = full;
       if (pic.ref_use != 2'b00 && $urandom_range(0, 3) != 0) begin
         full.valid = 1'b1;
@@ -530,7 +551,7 @@ module tb_fme_window #(
         column.valid = 1'b1;
         column.ref_sel = pick_ref(pic.ref_use);
         column.x = pick(cx * 16 - 32, cx * 16 + 47);
-        column.y = pick(cy * 16 - 16, cy * 16 + 31 - (DEC_COLUMN_SAMPLES - 1));
+        column.y = pick(cy * 16 - 16, cy * 16 + 16);
       end
       full_now = full;
       dec_now = column;
@@ -540,8 +561,8 @@ module tb_fme_window #(
       me_win_dec_req = '{ref_sel: column.ref_sel[0], x: 11'(column.x), y: 11'(column.y)};
       @(negedge clk);
     end
-    full_now = '{valid: 1'b0, picture: 0, ref_sel: 0, x: 0, y: 0};
-    dec_now = '{valid: 1'b0, picture: 0, ref_sel: 0, x: 0, y: 0};
+    full_now = '{valid: 1'b0, picture: 0, ref_sel: 0, x: 0, y: 0, last_row: 0};
+    dec_now = '{valid: 1'b0, picture: 0, ref_sel: 0, x: 0, y: 0, last_row: 0};
     me_win_full_req_valid = 1'b0;
     me_win_dec_req_valid = 1'b0;
     me_win_ctu_done = 1'b1;
@@ -611,7 +632,7 @@ module tb_fme_window #(
     me_win_full_req = '0;
     me_win_dec_req_valid = 1'b0;
     me_win_dec_req = '0;
-    full_now = '{valid: 1'b0, picture: 0, ref_sel: 0, x: 0, y: 0};
+    full_now = '{valid: 1'b0, picture: 0, ref_sel: 0, x: 0, y: 0, last_row: 0};
     dec_now = full_now;
     for (int i = 0; i < 3; i++) begin
       full_history[i] = full_now;
@@ -693,6 +714,10 @@ module tb_fme_window #(
           error_count++;
         end
       end
+    end
+    if (win_job_slot_reading != '0) begin
+      $error("slots %b still reading at the end", win_job_slot_reading);
+      error_count++;
     end
     if (error_count != 0 || full_reads == 0 || dec_reads == 0) begin
       $error("FAIL: %0d errors", error_count);
