@@ -13,18 +13,24 @@ SIM_DIR   := $(BUILD_DIR)/sim
 RESULTS   := $(TESTS_DIR)/results.txt
 STEP       = dv/scripts/run_step.sh $(RESULTS)
 
-# cases in dv/tests/cases, a short list for CI and every case but the performance one for test-full
+# cases in dv/tests/cases, a short list for CI and for test-full every case but the performance
+# one and the full-HD pan, which runs past the step limit (make test CASES=pan_hd runs it alone)
 ALL_CASES         := $(sort $(basename $(notdir $(wildcard tests/cases/*.json))))
-CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_skip address_4g geometry_change
-FULL_CASES        ?= $(filter-out $(PERF_CASE),$(ALL_CASES))
+LONG_CASES        ?= pan_hd
+CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_skip address_4g geometry_change \
+                     multi_context retune_queued read_error_dependent abort_queued doorbell_timing
+FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES),$(ALL_CASES))
 POPPY_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
 RANDOM_STATE_CASE ?= quick_testsrc
 RESET_CASE        ?= pan_testsrc
 RESET_AT          ?= 3000
 RESET_CYCLES      ?= 25
-PERF_CASE         ?= pan_hd
+ERROR_DATA_CASE   ?= read_error_dependent
+PERF_CASE         ?= pan_edges
 PERF_LATENCY      ?= 200
+PERF_BUILDS       ?= large small
+PERF_MIN_SHARE    ?= 98
 SEED              ?= 1
 STEP_LIMIT        ?= 900
 PERF_LIMIT        ?= 3600
@@ -40,6 +46,13 @@ DEFINES_small  := +define+FME_SMALL
 CHECKER_LISTS  ?= rtl/checkers/fme_checkers.f
 TB_LIST        ?= dv/tb/tb.f
 TB_TOP         := tb_fme
+
+# sustained cycles per CTU allowed by the requirements
+PERF_CYCLES_large ?= 2500
+PERF_CYCLES_small ?= 10000
+
+# run options of single cases
+CASE_ARGS_abort_queued ?= +latency=200
 
 UNIT_DIRS ?= $(patsubst %/Makefile,%,$(wildcard unit/*/Makefile))
 
@@ -61,10 +74,13 @@ test-full:
 
 perf: clean-results
 	@cd $(ROOT) && $(call gen_step,$(PERF_CASE))
-	@cd $(ROOT) && $(call verilate_step,large)
-	@cd $(ROOT) && $(STEP) perf-large-$(PERF_CASE) $(TESTS_DIR)/$(PERF_CASE)/perf-large.log tb $(PERF_LIMIT) \
-	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(PERF_CASE) +seed=$(SEED) +latency=$(PERF_LATENCY) \
-	  +require_true_displacement
+	@cd $(ROOT) && $(foreach build,$(PERF_BUILDS),$(call verilate_step,$(build));) true
+	@cd $(ROOT) && $(foreach build,$(PERF_BUILDS), \
+	  MEASURE_TARGET="make -C dv perf, $(build) build" \
+	  $(STEP) perf-$(build)-$(PERF_CASE) $(TESTS_DIR)/$(PERF_CASE)/perf-$(build).log tb $(PERF_LIMIT) \
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(PERF_CASE) +seed=$(SEED) +latency=$(PERF_LATENCY) \
+	    +require_true_displacement +min_true_displacement=$(PERF_MIN_SHARE) \
+	    +max_cycles_per_ctu=$(PERF_CYCLES_$(build));) true
 	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES)
 
 clean-results:
@@ -86,7 +102,7 @@ $(STEP) verilate-$(1) $(SIM_DIR)/$(1)/verilate.log plain $(STEP_LIMIT) \
 endef
 
 generate:
-	@cd $(ROOT) && $(foreach case,$(sort $(CASES) $(POPPY_CASES) $(IRQ_CASE) $(RANDOM_STATE_CASE) $(RESET_CASE)),$(call gen_step,$(case));) true
+	@cd $(ROOT) && $(foreach case,$(sort $(CASES) $(POPPY_CASES) $(IRQ_CASE) $(RANDOM_STATE_CASE) $(RESET_CASE) $(ERROR_DATA_CASE)),$(call gen_step,$(case));) true
 
 verilate:
 	@cd $(ROOT) && $(foreach build,$(BUILDS),$(call verilate_step,$(build));) true
@@ -94,12 +110,14 @@ verilate:
 sims:
 	@cd $(ROOT) && $(foreach build,$(BUILDS),$(foreach case,$(CASES), \
 	  $(STEP) $(build)-$(case) $(TESTS_DIR)/$(case)/$(build).log tb $(STEP_LIMIT) \
-	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(case) +seed=$(SEED);))
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(case) +seed=$(SEED) $(CASE_ARGS_$(case));))
 	@cd $(ROOT) && $(STEP) small-$(IRQ_CASE)-irq $(TESTS_DIR)/$(IRQ_CASE)/small-irq.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,small) +case=$(TESTS_DIR)/$(IRQ_CASE) +seed=$(SEED) +irq +notify_ready=30
 	@cd $(ROOT) && $(STEP) large-$(RESET_CASE)-reset $(TESTS_DIR)/$(RESET_CASE)/large-reset.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RESET_CASE) +seed=$(SEED) \
 	  +reset_at=$(RESET_AT) +reset_cycles=$(RESET_CYCLES)
+	@cd $(ROOT) && $(STEP) large-$(ERROR_DATA_CASE)-error-data $(TESTS_DIR)/$(ERROR_DATA_CASE)/large-error-data.log tb \
+	  $(STEP_LIMIT) $(call sim_bin,large) +case=$(TESTS_DIR)/$(ERROR_DATA_CASE) +seed=$(SEED) +error_junk
 	@cd $(ROOT) && $(STEP) large-$(RANDOM_STATE_CASE)-random-state \
 	  $(TESTS_DIR)/$(RANDOM_STATE_CASE)/large-random-state.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RANDOM_STATE_CASE) +seed=$(SEED) \

@@ -674,6 +674,7 @@ class Context:
         self.next_epoch = 0
         self.geometry_key = None
         self.last_failed = False
+        self.deferred = []
 
 
 def output_regions(out, count):
@@ -690,6 +691,12 @@ def descriptor_malformed(op):
     return op["qp"] > 51 or any(address & 0x1FF or address >> 40 for address in used)
 
 
+# Statuses a case can expect of a picture that ran. Such a picture is modelled in full,
+# so the CTUs it did finish can be compared, and its CTU count is only known to fall short of
+# the picture's, which the completion gives as a negative count.
+FAILED_RUNS = ("ABORTED", "READ_ERROR", "WRITE_ERROR", "DEPENDENCY")
+
+
 def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080):
     contexts = {}
     outputs = {}
@@ -697,9 +704,20 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080):
     notify = []
     completions = []
     pictures = []
-    for op in operations:
+    pending = list(operations)
+    while pending:
+        op = pending.pop(0)
         kind = op["op"]
         ctx = contexts.setdefault(op["ctx"], Context())
+        if kind == "submit" and op.get("deferred") and "bound_epoch" not in op:
+            # fme_submit reads the epoch now, dispatch comes at the next dispatch step
+            epoch = ctx.staged["epoch"] if ctx.staged is not None else ctx.active["epoch"]
+            ctx.deferred.append(dict(op, bound_epoch=epoch))
+            continue
+        if kind == "dispatch":
+            pending[0:0] = ctx.deferred
+            ctx.deferred = []
+            continue
         if kind == "cfg":
             ctx.edit["cfg"] = dict(op["cfg"])
         elif kind == "qp":
@@ -714,6 +732,8 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080):
             epoch = ctx.staged["epoch"] if ctx.staged is not None else ctx.active["epoch"]
             if op.get("epoch") is not None:
                 epoch = op["epoch"]
+            if op.get("bound_epoch") is not None:
+                epoch = op["bound_epoch"]
             if descriptor_malformed(op):
                 completions.append((op["ctx"], op["poc"], STATUS["DESC_ERROR"], 0))
                 continue
@@ -767,8 +787,12 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080):
                 notify.append((op["ctx"], op["poc"], ctu.index))
             outputs[dec_base] = picture.dec_plane
             outputs[("field", field_base)] = [c.field for c in picture.results]
-            completions.append((op["ctx"], op["poc"], STATUS["OK"], geometry.count))
-            ctx.last_failed = False
+            if op.get("expect") in FAILED_RUNS:
+                completions.append((op["ctx"], op["poc"], STATUS[op["expect"]], -geometry.count))
+                ctx.last_failed = True
+            else:
+                completions.append((op["ctx"], op["poc"], STATUS["OK"], geometry.count))
+                ctx.last_failed = False
     return pictures, beats, notify, completions
 
 

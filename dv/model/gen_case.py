@@ -20,9 +20,13 @@ DEFAULTS = {
     "base": "0x100000", "build": "small", "ring_size": 64, "colmv": True,
     "first_flags": False, "check_ctus": None, "seed": 1, "chain": False, "flags_mask": 7,
     "crafted_colmv": False, "qp_rows": {}, "malformed": [], "supply_all": False,
+    "doorbell": "together", "commit": True, "replaced": False, "abort": False, "expect": None,
+    "read_error": None,
 }
 
-CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps"}
+CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps",
+               "same_as", "first_poc"}
+PHASE_FIELDS = set()
 
 
 def align(value, step=512):
@@ -97,6 +101,21 @@ def add_region(beats, address, data):
 
 # case expansion
 
+def expand_phases(fields, path):
+    phases = fields.get("phases") or [{}]
+    known = set(DEFAULTS) | CASE_FIELDS | PHASE_FIELDS
+    for part in [fields] + phases:
+        unknown = set(part) - known
+        if unknown:
+            raise ValueError(f"{path}: unknown case fields {sorted(unknown)}")
+    expanded = []
+    for phase in phases:
+        merged = {k: v for k, v in fields.items() if k not in ("phases", "contexts")}
+        merged.update(phase)
+        expanded.append(merged)
+    return expanded
+
+
 def load_case(name):
     path = name if name.endswith(".json") else os.path.join(CASE_DIR, name + ".json")
     with open(path) as handle:
@@ -104,18 +123,19 @@ def load_case(name):
     case.setdefault("name", os.path.splitext(os.path.basename(path))[0])
     for key, value in DEFAULTS.items():
         case.setdefault(key, value)
-    phases = case.get("phases") or [{}]
-    known = set(DEFAULTS) | CASE_FIELDS
-    for fields in [case] + phases:
-        unknown = set(fields) - known
-        if unknown:
-            raise ValueError(f"{path}: unknown case fields {sorted(unknown)}")
-    expanded = []
-    for phase in phases:
-        merged = {k: v for k, v in case.items() if k != "phases"}
-        merged.update(phase)
-        expanded.append(merged)
-    return case, expanded
+    unknown = set(case) - set(DEFAULTS) - CASE_FIELDS - PHASE_FIELDS - {"contexts", "schedule"}
+    if unknown:
+        raise ValueError(f"{path}: unknown case fields {sorted(unknown)}")
+    programs = []
+    for number, entry in enumerate(case.get("contexts") or [{}]):
+        fields = {k: v for k, v in case.items() if k not in ("contexts", "schedule", "name")}
+        if "phases" in entry:
+            fields.pop("phases", None)
+        fields.update(entry)
+        if case.get("contexts") and "ctx" not in entry:
+            fields["ctx"] = number
+        programs.append((fields, expand_phases(fields, path)))
+    return case, programs
 
 
 def qp_list(phase):
@@ -123,60 +143,78 @@ def qp_list(phase):
     return qp if isinstance(qp, list) else [qp] * phase["pictures"]
 
 
-def build(case, phases, out_dir, check, write=True):
-    rng = np.random.default_rng(zlib.crc32(case["name"].encode()) ^ case["seed"])
-    max_width, max_height = BUILDS[case["build"]]
-    ctx = case["ctx"]
-    base = int(str(case["base"]), 0)
-    ring_base = base
-    cursor = align(ring_base + 64 * case["ring_size"])
-    memory = {}
-    host = ["read 0x000 0x464D4531 0xFFFFFFFF", f"ring {ctx} 0x{ring_base:x} {case['ring_size']}"]
+def expected_status(phase, k):
+    if phase["abort"]:
+        return "ABORTED"
+    if phase["replaced"]:
+        return "EPOCH_ERROR"
+    expect = phase["expect"]
+    if isinstance(expect, list):
+        return expect[k] if k < len(expect) and expect[k] else "OK"
+    return expect or "OK"
+
+
+def context_program(fields, phases, layout, rng, scratch):
+    """Memory, host lines and model operations of one context.
+
+    Host lines may hold ("wait", ctx, poc) placeholders, filled in once the model has run.
+    """
+    ctx = fields["ctx"]
+    ring_base = layout["cursor"]
+    cursor = align(ring_base + 64 * fields["ring_size"])
+    setup = [f"ring {ctx} 0x{ring_base:x} {fields['ring_size']}"]
+    program = []
     operations = []
     pictures = []
-    fields = {}
     first_index = 0
-    scratch = out_dir
-    os.makedirs(scratch, exist_ok=True)
-    poc = 0
-    enabled = False
+    poc = fields.get("first_poc", 0)
+    doorbell = fields["doorbell"]
+    replaced_pending = False
+    commits = 0
     for number, phase in enumerate(phases):
         planes, motion = make_pictures(phase, scratch)
         width, height = phase["width"], phase["height"]
         geometry = model.Geometry(width, height)
         rx, ry = phase["range"]
-        if number > 0 and case.get("wait_between_phases", True):
-            host.append("#phase")
-        cfg = {"width": width, "height": height, "refs": phase["refs"], "range_x": rx, "range_y": ry,
-               "thr_h": phase["thr_h"], "thr_v": phase["thr_v"]}
-        host.append(f"cfg {ctx} {width} {height} {phase['refs']} {rx} {ry} {phase['thr_h']} {phase['thr_v']}")
-        operations.append({"op": "cfg", "ctx": ctx, "cfg": cfg})
-        rows = {}
-        for qp in sorted(set(qp_list(phase)) | set(phase.get("extra_qps", []))):
-            rows[qp] = tuple(phase["qp_rows"].get(str(qp),
-                             (phase["thr_homogeneous"], phase["thr_flat"], phase["lambda"])))
-        for qp, row in sorted(rows.items()):
-            host.append(f"qp {ctx} {qp} {row[0]} {row[1]} 0x{row[2]:x}")
-            operations.append({"op": "qp", "ctx": ctx, "qp": qp, "row": row})
-        host.append(f"commit {ctx}")
-        operations.append({"op": "commit", "ctx": ctx})
-        if not enabled:
-            host.append("enable")
-            enabled = True
+        lines = setup if number == 0 else program
+        if number == 0 or phase["commit"]:
+            cfg = {"width": width, "height": height, "refs": phase["refs"], "range_x": rx, "range_y": ry,
+                   "thr_h": phase["thr_h"], "thr_v": phase["thr_v"]}
+            lines.append(f"cfg {ctx} {width} {height} {phase['refs']} {rx} {ry} {phase['thr_h']} {phase['thr_v']}")
+            operations.append({"op": "cfg", "ctx": ctx, "cfg": cfg})
+            rows = {}
+            for qp in sorted(set(qp_list(phase)) | set(phase.get("extra_qps", []))):
+                rows[qp] = tuple(phase["qp_rows"].get(str(qp),
+                                 (phase["thr_homogeneous"], phase["thr_flat"], phase["lambda"])))
+            for qp, row in sorted(rows.items()):
+                lines.append(f"qp {ctx} {qp} {row[0]} {row[1]} 0x{row[2]:x}")
+                operations.append({"op": "qp", "ctx": ctx, "qp": qp, "row": row})
+            lines.append(f"commit {ctx}")
+            operations.append({"op": "commit", "ctx": ctx})
+            commits += 1
+        if replaced_pending:
+            # the replaced epoch's pictures reach dispatch only after this commit
+            operations.append({"op": "dispatch", "ctx": ctx})
+            replaced_pending = False
         if not (phase["chain"] and pictures):
             first_index = len(pictures)
+        phase_pictures = []
         for k, plane in enumerate(planes):
             src = cursor
             luma = tiled_plane(plane, rng)
-            add_region(memory, src, luma)
+            add_region(layout["memory"], src, luma)
             cursor = align(cursor + len(luma))
             out = cursor
             cursor = align(cursor + 3584 * geometry.count)
-            entry = {"poc": poc, "src": src, "out": out, "plane": plane, "geometry": geometry,
+            status = expected_status(phase, k)
+            entry = {"ctx": ctx, "poc": poc, "src": src, "out": out, "plane": plane, "geometry": geometry,
                      "motion": motion[k], "qp": qp_list(phase)[k], "phase": number,
-                     "bad": k in phase["malformed"]}
+                     "bad": k in phase["malformed"], "status": status}
             pictures.append(entry)
-            good = [p for p in pictures[first_index:-1] if not p["bad"]]
+            phase_pictures.append(entry)
+            # pictures that never ran or were cut short by the host serve no later picture
+            good = [p for p in pictures[first_index:-1]
+                    if not p["bad"] and p["status"] not in ("EPOCH_ERROR", "ABORTED")]
             previous = [good[-1 - d] if len(good) > d else None for d in (0, 1)]
             entry["reference"] = previous[0]
             flags = 0
@@ -197,8 +235,9 @@ def build(case, phases, out_dir, check, write=True):
                     raw = rng.integers(-32768, 32768, size=(geometry.count, 64, 4)).astype("<i2")
                     small = rng.integers(-40, 40, size=raw.shape).astype("<i2")
                     raw = np.where(rng.random(raw.shape) < 0.5, raw, small).astype("<i2")
-                    add_region(memory, colmv, raw.tobytes())
-                    fields[colmv] = [model.parse_motion_field(raw[i].tobytes()) for i in range(geometry.count)]
+                    add_region(layout["memory"], colmv, raw.tobytes())
+                    layout["fields"][colmv] = [model.parse_motion_field(raw[i].tobytes())
+                                               for i in range(geometry.count)]
                     cursor = align(cursor + raw.nbytes)
             flags &= phase["flags_mask"]
             if entry["bad"]:
@@ -212,52 +251,129 @@ def build(case, phases, out_dir, check, write=True):
                 refs = [junk, junk + 3584 * geometry.count]
                 decs = [junk + 2 * 3584 * geometry.count, junk + 3 * 3584 * geometry.count]
                 colmv = junk
-            host.append(f"submit {ctx} {poc} {entry['qp']} {flags} 0x{src:x} 0x{refs[0]:x} 0x{refs[1]:x} "
-                        f"0x{decs[0]:x} 0x{decs[1]:x} 0x{colmv:x} 0x{out:x}")
-            operations.append({"op": "submit", "ctx": ctx, "poc": poc, "qp": entry["qp"], "flags": flags,
-                               "src": src, "ref": refs, "ref_dec": decs, "colmv": colmv, "out": out})
+            if phase["read_error"] and phase["read_error"][0] == k:
+                ctu = phase["read_error"][1]
+                if not 0 < ctu < geometry.count:
+                    raise ValueError("read_error names a CTU outside 1 to the CTU count")
+                program.append(f"slverr_once 0x{src + 8192 * ctu:x} 0x{src + 8192 * ctu + 511:x}")
+            program.append(f"submit {ctx} {poc} {entry['qp']} {flags} 0x{src:x} 0x{refs[0]:x} 0x{refs[1]:x} "
+                           f"0x{decs[0]:x} 0x{decs[1]:x} 0x{colmv:x} 0x{out:x}")
+            operation = {"op": "submit", "ctx": ctx, "poc": poc, "qp": entry["qp"], "flags": flags,
+                         "src": src, "ref": refs, "ref_dec": decs, "colmv": colmv, "out": out}
+            if status != "OK":
+                operation["expect"] = status
+            if phase["replaced"]:
+                operation["deferred"] = True
+            operations.append(operation)
+            if doorbell == "after_completion":
+                program.append(("wait", ctx, poc))
             poc += 1
-        if number + 1 < len(phases) and case.get("wait_between_phases", True):
-            host.append(f"#waits {len(pictures)}")
-
+        if phase["replaced"]:
+            replaced_pending = True
+        if phase["abort"]:
+            program.append(f"notified {ctx} {phase_pictures[0]['poc']}")
+            program.append(f"abort {ctx}")
+            program.append(f"abort_done {ctx}")
+        last_phase = number + 1 == len(phases)
+        if doorbell != "after_completion" and (phase["abort"] or last_phase or
+                                               (fields.get("wait_between_phases", True) and not phase["replaced"])):
+            program.extend(("wait", ctx, p["poc"]) for p in pictures if not p.get("waited"))
+            for p in pictures:
+                p["waited"] = True
+    if replaced_pending:
+        raise ValueError("a replaced phase must be followed by a phase that commits again")
     if cursor > 1 << 40:
         raise ValueError(f"memory layout ends at 0x{cursor:x}, past the 40-bit address space")
+    setup.insert(1, f"span {ctx} 0x{ring_base:x} 0x{cursor - 1:x}")
+    layout["cursor"] = cursor
+    return {"ctx": ctx, "setup": setup, "program": program, "operations": operations, "pictures": pictures,
+            "commits": commits, "same_as": fields.get("same_as")}
+
+
+def same_results(modelled, ctx, other):
+    """The model's records, fields and tiles of two contexts, apart from the context byte."""
+    def key(picture):
+        return [(c.index, [b & ~0xFF if n == 0 else b for n, b in enumerate(c.record)], c.field,
+                 tile_bytes_of(c)) for c in picture.results]
+    mine = [key(p) for p in modelled if p.ctx == ctx]
+    theirs = [key(p) for p in modelled if p.ctx == other]
+    return mine == theirs
+
+
+def tile_bytes_of(ctu):
+    return model.tile_bytes(ctu.tile)
+
+
+def build(case, programs, out_dir, check, write=True):
+    rng = np.random.default_rng(zlib.crc32(case["name"].encode()) ^ case["seed"])
+    max_width, max_height = BUILDS[case["build"]]
+    layout = {"cursor": int(str(case["base"]), 0), "memory": {}, "fields": {}}
+    os.makedirs(out_dir, exist_ok=True)
+    contexts = [context_program(fields, phases, layout, rng, out_dir) for fields, phases in programs]
+    if len({c["ctx"] for c in contexts}) != len(contexts):
+        raise ValueError("two programs name the same context")
+    memory = layout["memory"]
+    operations = [op for c in contexts for op in c["operations"]]
+    pictures = [p for c in contexts for p in c["pictures"]]
 
     plane_map = {p["src"]: p["plane"] for p in pictures}
     start = time.time()
-    modelled, beats, notify, completions = model.run_jobs(operations, plane_map, fields,
+    modelled, beats, notify, completions = model.run_jobs(operations, plane_map, layout["fields"],
                                                           max_width=max_width, max_height=max_height)
     model_seconds = time.time() - start
 
-    # waits go in completion order, before a phase that must not race the old epoch
-    wait_lines = [f"wait {c[0]} {c[1]} {c[2]} {c[3]}" for c in completions]
-    final_host = []
-    waited = 0
-    for line in host:
-        if line.startswith("#waits"):
-            last = int(line.split()[1])
-            final_host.extend(wait_lines[waited:last])
-            waited = last
-            continue
-        if line == "#phase":
-            continue
-        final_host.append(line)
-    final_host.extend(wait_lines[waited:])
-    commits = sum(1 for op in operations if op["op"] == "commit")
-    total_ctus = sum(p.geometry.count for p in modelled)
-    final_host.append(f"read 0x050 {total_ctus} 0xFFFFFFFF")
-    final_host.append(f"read 0x044 {len(beats)} 0xFFFFFFFF")
-    final_host.append(f"read 0x{0x1034 + 0x400 * ctx:x} 0x{(commits - 1) | 1 << 17:x} 0x3FFFF")
+    # expected statuses against the model, which derives epoch errors on its own
+    outcome = {(c[0], c[1]): c for c in completions}
+    for entry in pictures:
+        got = outcome[(entry["ctx"], entry["poc"])]
+        wanted = "DESC_ERROR" if entry["bad"] else entry["status"]
+        if got[2] != model.STATUS[wanted]:
+            raise ValueError(f"context {entry['ctx']} POC {entry['poc']}: the case expects {wanted}, "
+                             f"the model gives status {got[2]}")
+    for program in contexts:
+        if program["same_as"] is not None and not same_results(modelled, program["ctx"], program["same_as"]):
+            raise ValueError(f"context {program['ctx']}: model results differ from context {program['same_as']}")
+
+    def resolve(line):
+        if isinstance(line, tuple):
+            c = outcome[(line[1], line[2])]
+            return f"wait {c[0]} {c[1]} {c[2]} {c[3] if c[3] >= 0 else f'<{-c[3]}'}"
+        return line
+
+    final_host = ["read 0x000 0x464D4531 0xFFFFFFFF"]
+    for program in contexts:
+        final_host.extend(program["setup"])
+    final_host.append("enable")
+    if case.get("schedule", "sequential") == "parallel" and len(contexts) > 1:
+        final_host.append("parallel")
+        for program in contexts:
+            final_host.append("thread")
+            final_host.extend(resolve(line) for line in program["program"])
+        final_host.append("join")
+    else:
+        for program in contexts:
+            final_host.extend(resolve(line) for line in program["program"])
+    if any(c[3] < 0 for c in completions):
+        final_host.append("counters")
+    else:
+        total_ctus = sum(p.geometry.count for p in modelled)
+        final_host.append(f"read 0x050 {total_ctus} 0xFFFFFFFF")
+        final_host.append(f"read 0x044 {len(beats)} 0xFFFFFFFF")
+    for program in contexts:
+        epoch = (program["commits"] - 1) & 0xFF
+        final_host.append(f"read 0x{0x1034 + 0x400 * program['ctx']:x} 0x{epoch | 1 << 17:x} 0x3FFFF")
     final_host.append("read 0x014 0x0 0x3")
     final_host.append("end")
 
-    # displacement share
-    textured = true_motion = 0
-    by_poc = {p.poc: p for p in modelled}
+    # textured blocks of searched pan pictures and their true reference-0 displacement
+    textured_lines = []
+    by_key = {(p.ctx, p.poc): p for p in modelled}
     for entry in pictures:
-        picture = by_poc.get(entry["poc"])
+        picture = by_key.get((entry["ctx"], entry["poc"]))
         reference = entry["reference"]
-        if picture is None or not picture.ref_use[0] or entry["motion"] is None:
+        # a phase crops its own still, so only a reference of the same phase shares the pan
+        if (picture is None or not picture.ref_use[0] or entry["motion"] is None or reference is None
+                or reference["phase"] != entry["phase"] or entry["status"] != "OK"):
             continue
         shift = (entry["motion"][0] - reference["motion"][0], entry["motion"][1] - reference["motion"][1])
         for ctu in picture.results:
@@ -267,16 +383,18 @@ def build(case, phases, out_dir, check, write=True):
                 node = 21 + model.interleave(b % 8, b // 8)
                 if ctu.spatial[node] != model.TEXTURED:
                     continue
-                textured += 1
-                true_motion += ctu.field[0][b] == shift
+                textured_lines.append((entry["ctx"], entry["poc"], ctu.index, b, shift[0], shift[1],
+                                       ctu.field[0][b] == shift))
+    textured = len(textured_lines)
+    true_motion = sum(line[6] for line in textured_lines)
 
     info = {
         "case": case["name"],
         "ctus": sum(p.geometry.count for p in modelled),
         "pictures": len(pictures),
-        "width": phases[0]["width"],
-        "height": phases[0]["height"],
-        "contexts": 1,
+        "width": programs[0][1][0]["width"],
+        "height": programs[0][1][0]["height"],
+        "contexts": len(contexts),
         "textured_blocks": textured,
         "true_motion_blocks": true_motion,
         "true_motion_share": f"{true_motion / textured:.4f}" if textured else "n/a",
@@ -311,6 +429,12 @@ def build(case, phases, out_dir, check, write=True):
         write_files(out_dir, memory, beats, final_host, notify, info)
         with open(os.path.join(out_dir, "search.txt"), "w") as handle:
             handle.write("".join(line + "\n" for line in search))
+        textured_path = os.path.join(out_dir, "textured.txt")
+        if textured_lines:
+            with open(textured_path, "w") as handle:
+                handle.write("".join(" ".join(str(int(v)) for v in line[:6]) + "\n" for line in textured_lines))
+        elif os.path.exists(textured_path):
+            os.remove(textured_path)
 
     print(f"{case['name']}: {info['pictures']} pictures, {info['ctus']} CTUs, "
           f"model {model_seconds:.2f} s, true motion {info['true_motion_share']}")
@@ -357,9 +481,9 @@ def main():
     parser.add_argument("--check", action="store_true", help="run the brute-force search checker")
     parser.add_argument("--model-only", action="store_true", help="run the model and print a summary")
     args = parser.parse_args()
-    case, phases = load_case(args.case)
+    case, programs = load_case(args.case)
     os.makedirs(args.out, exist_ok=True)
-    sys.exit(build(case, phases, args.out, args.check, write=not args.model_only))
+    sys.exit(build(case, programs, args.out, args.check, write=not args.model_only))
 
 
 if __name__ == "__main__":

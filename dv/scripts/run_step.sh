@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: run_step.sh RESULTS NAME LOG KIND TIMEOUT COMMAND...
 # KIND "tb" also needs the testbench's own "N passed, 0 failed" line with N above 0.
+# MEASURE_TARGET, when set, names the make target in the measure lines it prints.
 set -u
 results=$1
 name=$2
@@ -35,7 +36,11 @@ if [ "$kind" = tb ]; then
       reason=${reason:-"testbench reports $summary"}
     fi
   fi
-  grep -E '^measure: ' "$log" | sed "s/^/  /"
+  if [ -n "${MEASURE_TARGET:-}" ]; then
+    grep -E '^measure: ' "$log" | sed "s/^measure: /  measure ($MEASURE_TARGET): /"
+  else
+    grep -E '^measure: ' "$log" | sed "s/^/  /"
+  fi
 fi
 
 if [ -z "$reason" ]; then

@@ -62,6 +62,7 @@ module fme_tb_axi_mem
   int r_gap_percent = 20;
   int r_switch_percent = 25;
   int b_delay_max = 12;
+  bit error_junk = 1'b0;
 
   // statistics
   longint unsigned cycle = 0;
@@ -105,6 +106,7 @@ module fme_tb_axi_mem
     if ($value$plusargs("r_gap=%d", value)) r_gap_percent = value;
     if ($value$plusargs("r_switch=%d", value)) r_switch_percent = value;
     if ($value$plusargs("b_delay=%d", value)) b_delay_max = value;
+    error_junk = $test$plusargs("error_junk");
     ar_hold = 1'b0;
     aw_hold = 1'b0;
     w_hold = 1'b0;
@@ -131,6 +133,16 @@ module fme_tb_axi_mem
           $sformatf("memory %s burst at 0x%0h len %0d leaves its 512-byte block", channel, address, length));
     check((first & 4095) + 32 * (addr_t'(length) + 1) <= 4096,
           $sformatf("memory %s burst at 0x%0h len %0d crosses 4 KB", channel, address, length));
+  endfunction
+
+  function automatic int reads_outstanding_in(ref addr_t lo[$], ref addr_t hi[$]);
+    int count = 0;
+    foreach (read_queue[id])
+      foreach (read_queue[id][index])
+        if (in_ranges(read_queue[id][index].address,
+                      read_queue[id][index].address + 32 * addr_t'(read_queue[id][index].length) - 1, lo, hi))
+          count++;
+    return count;
   endfunction
 
   function automatic void drop_all();
@@ -225,7 +237,9 @@ module fme_tb_axi_mem
         burst.beat = 0;
         burst.due = cycle + longint'(read_latency());
         last_byte = burst.address + 32 * addr_t'(burst.length) - 1;
-        burst.error = read_error_at(burst.address, last_byte);
+        burst.error = read_error_at(burst.address, last_byte) || read_error_once_at(burst.address, last_byte);
+        check(!in_ranges(burst.address, last_byte, read_fence_lo, read_fence_hi),
+              $sformatf("memory read at 0x%0h from a context after its abort done", burst.address));
         read_queue[m_axi_arid].push_back(burst);
         reads_outstanding++;
         check(reads_outstanding <= READS_OUTSTANDING_MAX,
@@ -252,7 +266,9 @@ module fme_tb_axi_mem
           read_current = id;
           m_axi_rvalid <= 1'b1;
           m_axi_rid <= AXI_ID_W'(id);
-          m_axi_rdata <= read_beat(burst.address + 32 * addr_t'(burst.beat));
+          // data beside an error response carries no meaning, so it can be made junk
+          m_axi_rdata <= burst.error && error_junk ? junk_beat(~((burst.address >> 5) + addr_t'(burst.beat)))
+                                                   : read_beat(burst.address + 32 * addr_t'(burst.beat));
           m_axi_rresp <= burst.error ? 2'b10 : 2'b00;
           m_axi_rlast <= burst.beat == burst.length - 1;
         end else begin
@@ -282,6 +298,8 @@ module fme_tb_axi_mem
         check(m_axi_wstrb == '1, $sformatf("memory write strobes 0x%0h are not all ones at 0x%0h", m_axi_wstrb, address));
         check(m_axi_wlast == last, $sformatf("memory wlast %0b on beat %0d of %0d at 0x%0h",
                                              m_axi_wlast, burst.beat + 1, burst.length, address));
+        check(!in_ranges(address, address + 31, write_fence_lo, write_fence_hi),
+              $sformatf("memory write at 0x%0h into an output buffer closed by an abort", address));
         if (!burst.error) begin
           write_beat(address, m_axi_wdata, m_axi_wstrb);
           dut_written[address>>5] = 1'b1;

@@ -14,6 +14,17 @@ package fme_tb_pkg;
   addr_t write_error_lo[$];
   addr_t write_error_hi[$];
 
+  // ranges that fail their first read only
+  addr_t read_error_once_lo[$];
+  addr_t read_error_once_hi[$];
+
+  // output buffers closed by an abort, and spans of an aborted context until its next submit
+  addr_t write_fence_lo[$];
+  addr_t write_fence_hi[$];
+  addr_t read_fence_lo[$];
+  addr_t read_fence_hi[$];
+  int    read_fence_ctx[$];
+
   // check counters
   int checks_passed = 0;
   int checks_failed = 0;
@@ -97,6 +108,16 @@ package fme_tb_pkg;
 
   function automatic bit read_error_at(addr_t first, addr_t last);
     return in_ranges(first, last, read_error_lo, read_error_hi);
+  endfunction
+
+  function automatic bit read_error_once_at(addr_t first, addr_t last);
+    foreach (read_error_once_lo[index])
+      if (first <= read_error_once_hi[index] && last >= read_error_once_lo[index]) begin
+        read_error_once_lo.delete(index);
+        read_error_once_hi.delete(index);
+        return 1'b1;
+      end
+    return 1'b0;
   endfunction
 
   function automatic bit write_error_at(addr_t first, addr_t last);

@@ -34,12 +34,16 @@ module tb_fme;
   localparam logic [15:0] CTX_COMMIT = 16'h030;
   localparam logic [15:0] CTX_EPOCH = 16'h034;
   localparam logic [15:0] CTX_ABORT = 16'h038;
+  localparam logic [15:0] CTX_STATUS = 16'h03C;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h018;
+  localparam logic [15:0] REG_CNT_WR_BEATS = 16'h044;
+  localparam logic [15:0] REG_CNT_CTUS = 16'h050;
   localparam logic [15:0] CTX_QP_THR = 16'h200;
   localparam logic [15:0] CTX_QP_LAMBDA = 16'h204;
   localparam logic [31:0] ID_VALUE = 32'h464D_4531;
 
   localparam longint unsigned RECORD_BYTES = 2560;
-  localparam longint unsigned OUTPUT_BYTES_PER_CTU = 4096;
+  localparam longint unsigned OUTPUT_BYTES_PER_CTU = 3584;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -263,6 +267,11 @@ module tb_fme;
   notify_beat_t notify_expected[CONTEXT_COUNT_MAX][$];
   beat_t        expected[addr_t];
   string        info[string];
+  addr_t        span_lo[CONTEXT_COUNT_MAX][$];
+  addr_t        span_hi[CONTEXT_COUNT_MAX][$];
+  int           picture_notifies[string];
+  longint unsigned picture_last_notify[string];
+  string        first_picture = "";
 
   // run settings
   string           case_dir = "";
@@ -281,7 +290,7 @@ module tb_fme;
   longint unsigned last_progress = 0;
   longint unsigned last_notify_cycle = 0;
   int              pictures_outstanding = 0;
-  bit              host_waiting = 1'b0;
+  int              host_waiting = 0;
   bit              host_abort = 1'b0;
   int              notify_count = 0;
   int              beat_failures_printed = 0;
@@ -321,7 +330,7 @@ module tb_fme;
             "memory port ready or valid high during reset");
       expect_that(!notify_valid && !irq, "notify_valid or irq high during reset");
     end
-    if (!(pictures_outstanding > 0 || host_waiting) || dut_in_reset) last_progress = cycle;
+    if (!(pictures_outstanding > 0 || host_waiting > 0) || dut_in_reset) last_progress = cycle;
     if (cycle - last_progress > watchdog_limit) begin
       $display("FAIL: watchdog, no notify beat and no completion for %0d cycles (%0d pictures outstanding)",
                watchdog_limit, pictures_outstanding);
@@ -374,6 +383,11 @@ module tb_fme;
         notify_count++;
         last_progress = cycle;
         last_notify_cycle = memory_model.cycle;
+        begin
+          automatic string key = picture_key(beat.ctx, beat.poc);
+          picture_notifies[key] = picture_notifies.exists(key) ? picture_notifies[key] + 1 : 1;
+          picture_last_notify[key] = memory_model.cycle;
+        end
         check_record(beat);
       end
       notify_ready <= dut_in_reset ? 1'b0 : ($urandom % 100) < notify_ready_percent;
@@ -514,7 +528,32 @@ module tb_fme;
     end
   endtask
 
+  // one register transfer at a time, because host threads share the port
+  bit lite_busy = 1'b0;
+  bit completion_busy = 1'b0;
+
   task automatic lite_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe = 4'hf);
+    while (lite_busy) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    lite_busy = 1'b1;
+    lite_write_transfer(address, data, strobe);
+    lite_busy = 1'b0;
+  endtask
+
+  task automatic lite_read(logic [15:0] address, output logic [31:0] data);
+    data = '0;
+    while (lite_busy) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    lite_busy = 1'b1;
+    lite_read_transfer(address, data);
+    lite_busy = 1'b0;
+  endtask
+
+  task automatic lite_write_transfer(logic [15:0] address, logic [31:0] data, logic [3:0] strobe);
     int address_delay = int'($urandom % 3);
     int data_delay = int'($urandom % 3);
     int response_delay = int'($urandom % 3);
@@ -556,7 +595,7 @@ module tb_fme;
     end
   endtask
 
-  task automatic lite_read(logic [15:0] address, output logic [31:0] data);
+  task automatic lite_read_transfer(logic [15:0] address, output logic [31:0] data);
     int response_delay = int'($urandom % 3);
     bit address_done = 1'b0;
     bit response_done = 1'b0;
@@ -599,6 +638,17 @@ module tb_fme;
 
   // one completion entry from the block into its context queue
   task automatic pop_completion(output bit popped);
+    popped = 1'b0;
+    while (completion_busy) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    completion_busy = 1'b1;
+    pop_completion_entry(popped);
+    completion_busy = 1'b0;
+  endtask
+
+  task automatic pop_completion_entry(output bit popped);
     logic [31:0] count;
     logic [31:0] word;
     logic [31:0] poc;
@@ -638,7 +688,7 @@ module tb_fme;
   task automatic wait_completion(int ctx, longint poc, int status, int ctus, bit any_ctus);
     completion_t entry;
     string key = picture_key(ctx, poc);
-    host_waiting = 1'b1;
+    host_waiting++;
     while (completions[ctx].size() == 0) begin
       bit popped;
       pop_completion(popped);
@@ -646,18 +696,105 @@ module tb_fme;
       if (!popped) idle(8);
       if (host_abort) return;
     end
-    host_waiting = 1'b0;
+    host_waiting--;
     entry = completions[ctx].pop_front();
-    check(entry.poc == poc && entry.status == status && (any_ctus || entry.ctus_done == ctus),
+    if (entry.status != 0)
+      $display("completion: context %0d POC %0d status %0d with %0d CTUs done at cycle %0d", ctx, entry.poc,
+               entry.status, entry.ctus_done, cycle);
+    check(entry.poc == poc && entry.status == status &&
+          (any_ctus ? ctus < 0 || entry.ctus_done < ctus : entry.ctus_done == ctus),
           $sformatf("completion of context %0d: POC %0d status %0d CTUs %0d, expected POC %0d status %0d CTUs %0s",
                     ctx, entry.poc, entry.status, entry.ctus_done, poc, status,
-                    any_ctus ? "any" : $sformatf("%0d", ctus)));
+                    !any_ctus ? $sformatf("%0d", ctus) : ctus < 0 ? "any" : $sformatf("below %0d", ctus)));
     if (pictures.exists(key) && !pictures[key].completed) begin
       pictures[key].completed = 1'b1;
       pictures[key].status = entry.status;
       pictures[key].ctus_done = entry.ctus_done;
       pictures_outstanding--;
     end
+  endtask
+
+  // first record of a picture has landed
+  task automatic wait_notified(int ctx, longint poc);
+    string key = picture_key(ctx, poc);
+    host_waiting++;
+    while (!picture_notifies.exists(key)) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    host_waiting--;
+  endtask
+
+  // abort done, then no read of the context may be outstanding and no write may reach its output buffers
+  task automatic wait_abort_done(int ctx);
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    int outstanding;
+    host_waiting++;
+    do begin
+      lite_read(context_register(ctx, CTX_STATUS), status);
+      if (host_abort) return;
+      if (!status[1]) idle(8);
+      if (host_abort) return;
+    end while (!status[1]);
+    host_waiting--;
+    outstanding = memory_model.reads_outstanding_in(span_lo[ctx], span_hi[ctx]);
+    begin
+      int others = 0;
+      foreach (notify_seen[other]) if (other != ctx) others += notify_seen[other].size();
+      $display("abort: context %0d abort done at cycle %0d, other contexts have %0d notify beats so far", ctx, cycle,
+               others);
+    end
+    check(!status[0], $sformatf("context %0d: abort pending still set with abort done", ctx));
+    check(status[9:8] == 0, $sformatf("context %0d: %0d pictures in flight at abort done", ctx, status[9:8]));
+    check(outstanding == 0, $sformatf("context %0d: %0d read bursts outstanding at abort done", ctx, outstanding));
+    foreach (pictures[key])
+      if (pictures[key].ctx == ctx) begin
+        write_fence_lo.push_back(pictures[key].out);
+        write_fence_hi.push_back(pictures[key].out + OUTPUT_BYTES_PER_CTU * addr_t'(pictures[key].ctus) - 1);
+      end
+    foreach (span_lo[ctx][index]) begin
+      read_fence_lo.push_back(span_lo[ctx][index]);
+      read_fence_hi.push_back(span_hi[ctx][index]);
+      read_fence_ctx.push_back(ctx);
+    end
+    lite_read(REG_IRQ_STATUS, irq_status);
+    check(irq_status[2], $sformatf("IRQ_STATUS 0x%08h lacks abort done with context %0d abort done", irq_status, ctx));
+    lite_write(context_register(ctx, CTX_STATUS), 32'h2);
+    lite_write(REG_IRQ_STATUS, 32'h4);
+    lite_read(context_register(ctx, CTX_STATUS), status);
+    check(!status[1], $sformatf("context %0d: abort done still set after its W1C write", ctx));
+  endtask
+
+  // reads of an aborted context are allowed again once software submits to it
+  function automatic void lift_read_fence(int ctx);
+    for (int index = read_fence_ctx.size() - 1; index >= 0; index--)
+      if (read_fence_ctx[index] == ctx) begin
+        read_fence_ctx.delete(index);
+        read_fence_lo.delete(index);
+        read_fence_hi.delete(index);
+      end
+  endfunction
+
+  // counters against the records in memory
+  task automatic check_counters();
+    logic [31:0] value;
+    longint unsigned ctus = 0;
+    longint unsigned beats = 0;
+    foreach (pictures[key])
+      if (pictures[key].completed)
+        for (int ctu = 0; ctu < pictures[key].ctus_done; ctu++) begin
+          beat_t header = read_beat(pictures[key].out + RECORD_BYTES * addr_t'(ctu));
+          ctus++;
+          beats += 33 + longint'(header[31:24]);
+        end
+    lite_read(REG_CNT_CTUS, value);
+    if (host_abort) return;
+    check(longint'(value) == ctus, $sformatf("CNT_CTUS reads %0d, %0d CTUs done by the completions", value, ctus));
+    lite_read(REG_CNT_WR_BEATS, value);
+    if (host_abort) return;
+    check(longint'(value) == beats,
+          $sformatf("CNT_WR_BEATS reads %0d, %0d beats in the records of the CTUs done", value, beats));
   endtask
 
   task automatic submit(int ctx, longint poc, int qp, int flags, addr_t src, addr_t ref0, addr_t ref1,
@@ -677,13 +814,13 @@ module tb_fme;
       return;
     end
     next_tail = (ring_tail[ctx] + 1) % ring_size[ctx];
-    host_waiting = 1'b1;
+    host_waiting++;
     do begin
       lite_read(context_register(ctx, CTX_RING_HEAD), head);
       if (host_abort) return;
       if (int'(head[12:0]) == next_tail) idle(16);
     end while (int'(head[12:0]) == next_tail && !host_abort);
-    host_waiting = 1'b0;
+    host_waiting--;
 
     lite_read(context_register(ctx, CTX_EPOCH), epoch_word);
     if (host_abort) return;
@@ -713,29 +850,85 @@ module tb_fme;
     picture.completed = 1'b0;
     pictures[picture_key(ctx, poc)] = picture;
     pictures_outstanding++;
+    if (first_picture == "") first_picture = picture_key(ctx, poc);
+    lift_read_fence(ctx);
 
     ring_tail[ctx] = next_tail;
     lite_write(context_register(ctx, CTX_RING_TAIL), 32'(next_tail));
   endtask
 
-  // host script
+  // host script, read whole so that "parallel" sections can run their threads together
+  string script_lines[$];
+  int    script_threads_done;
+
   task automatic run_script(string path);
     int file;
-    int line_number = 0;
     string line;
-    string words[$];
-    longint numbers[$];
+    script_lines.delete();
     file = $fopen(path, "r");
     check(file != 0, $sformatf("host script %s opens", path));
     if (file == 0) return;
-    while (!host_abort && $fgets(line, file) > 0) begin
+    while ($fgets(line, file) > 0) script_lines.push_back(line);
+    $fclose(file);
+    run_lines(path, 0, script_lines.size());
+  endtask
+
+  task automatic run_lines(string path, int first, int last);
+    string words[$];
+    int index = first;
+    bit ended = 1'b0;
+    while (!host_abort && !ended && index < last) begin
+      split_words(script_lines[index], words);
+      if (words.size() == 1 && words[0] == "parallel") begin
+        int starts[$];
+        int stops[$];
+        int join_line = -1;
+        for (int scan = index + 1; scan < last && join_line < 0; scan++) begin
+          string scan_words[$];
+          split_words(script_lines[scan], scan_words);
+          if (scan_words.size() == 1 && scan_words[0] == "thread") begin
+            if (starts.size() > 0) stops.push_back(scan);
+            starts.push_back(scan + 1);
+          end else if (scan_words.size() == 1 && scan_words[0] == "join") begin
+            join_line = scan;
+          end
+        end
+        if (join_line < 0 || starts.size() == 0) begin
+          check(1'b0, $sformatf("host script %s line %0d: parallel section without thread or join", path, index + 1));
+          return;
+        end
+        stops.push_back(join_line);
+        script_threads_done = 0;
+        foreach (starts[thread_index]) begin
+          automatic int thread_first = starts[thread_index];
+          automatic int thread_last = stops[thread_index];
+          fork
+            begin
+              run_lines(path, thread_first, thread_last);
+              script_threads_done++;
+            end
+          join_none
+        end
+        while (script_threads_done < starts.size() && !host_abort) @(posedge clk);
+        index = join_line + 1;
+        continue;
+      end
+      run_line(path, index + 1, script_lines[index], ended);
+      index++;
+    end
+  endtask
+
+  task automatic run_line(string path, int line_number, string line, output bit ended);
+    string words[$];
+    longint numbers[$];
+    ended = 1'b0;
+    split_words(line, words);
+    if (words.size() == 0) return;
+    begin
       string command;
       bit ok = 1'b1;
       bit any_ctus = 1'b0;
       int status = 0;
-      line_number++;
-      split_words(line, words);
-      if (words.size() == 0) continue;
       command = words[0];
       if (verbose) $display("host: cycle %0d: %s", cycle, line.substr(0, line.len() - 2));
       numbers.delete();
@@ -747,7 +940,11 @@ module tb_fme;
         end else if (command == "wait" && index == 4 && words[index] inside {"*", "-", "x", "any"}) begin
           any_ctus = 1'b1;
           number_ok = 1'b1;
-          value = 0;
+          value = -1;
+        end else if (command == "wait" && index == 4 && words[index].len() > 1 && words[index].getc(0) == "<") begin
+          // "<n": any count below n, for pictures cut short
+          any_ctus = 1'b1;
+          value = parse_number(words[index].substr(1, words[index].len() - 1), number_ok);
         end else begin
           value = parse_number(words[index], number_ok);
         end
@@ -770,14 +967,19 @@ module tb_fme;
         "idle":   ok &= numbers.size() == 1;
         "abort":  ok &= numbers.size() == 1;
         "reset":  ok &= numbers.size() == 1;
+        "notified": ok &= numbers.size() == 2;
+        "abort_done": ok &= numbers.size() == 1;
+        "span":   ok &= numbers.size() == 3;
+        "counters": ok &= numbers.size() == 0;
+        "slverr_once": ok &= numbers.size() == 2;
         "end":    ok &= numbers.size() == 0;
         default:  ok = 1'b0;
       endcase
-      if (ok && command inside {"cfg", "qp", "commit", "ring", "submit", "wait", "abort"})
+      if (ok && command inside {"cfg", "qp", "commit", "ring", "submit", "wait", "abort", "notified", "abort_done", "span"})
         ok = numbers[0] >= 0 && numbers[0] < BUILD_CONTEXTS;
       if (!ok) begin
         check(1'b0, $sformatf("host script %s line %0d cannot be parsed: %s", path, line_number, line));
-        continue;
+        return;
       end
 
       case (command)
@@ -844,11 +1046,21 @@ module tb_fme;
         "idle": idle(int'(numbers[0]));
         "abort": lite_write(context_register(int'(numbers[0]), CTX_ABORT), 32'h1);
         "reset": apply_reset(int'(numbers[0]));
-        "end": break;
+        "notified": wait_notified(int'(numbers[0]), numbers[1]);
+        "abort_done": wait_abort_done(int'(numbers[0]));
+        "span": begin
+          span_lo[int'(numbers[0])].push_back(addr_t'(numbers[1]));
+          span_hi[int'(numbers[0])].push_back(addr_t'(numbers[2]));
+        end
+        "counters": check_counters();
+        "slverr_once": begin
+          read_error_once_lo.push_back(addr_t'(numbers[0]));
+          read_error_once_hi.push_back(addr_t'(numbers[1]));
+        end
+        "end": ended = 1'b1;
         default: ;
       endcase
     end
-    $fclose(file);
   endtask
 
   // reset in the middle of traffic
@@ -861,9 +1073,23 @@ module tb_fme;
       ring_size[ctx] = 0;
       ring_base[ctx] = 0;
     end
+    foreach (span_lo[ctx]) begin
+      span_lo[ctx].delete();
+      span_hi[ctx].delete();
+    end
+    write_fence_lo.delete();
+    write_fence_hi.delete();
+    read_fence_lo.delete();
+    read_fence_hi.delete();
+    read_fence_ctx.delete();
+    picture_notifies.delete();
+    picture_last_notify.delete();
+    first_picture = "";
     dut_written.delete();
     pictures_outstanding = 0;
-    host_waiting = 1'b0;
+    host_waiting = 0;
+    lite_busy = 1'b0;
+    completion_busy = 1'b0;
     notify_count = 0;
   endfunction
 
@@ -952,7 +1178,7 @@ module tb_fme;
         int ctu;
         if (!picture.completed || picture.status == 0) return 1'b0;
         if (offset < 2560 * addr_t'(picture.ctus)) ctu = int'(offset / 2560);
-        else ctu = int'(((offset - 2560 * addr_t'(picture.ctus)) % (1024 * addr_t'(picture.ctus))) / 512);
+        else ctu = int'(((offset - 2560 * addr_t'(picture.ctus)) % (512 * addr_t'(picture.ctus))) / 512);
         return ctu >= picture.ctus_done;
       end
     end
@@ -963,6 +1189,7 @@ module tb_fme;
     int skipped = 0;
     int mismatches = 0;
     int stray = 0;
+    int tail_written = 0;
 
     // memory against the model
     foreach (expected[beat_index]) begin
@@ -983,13 +1210,19 @@ module tb_fme;
       $display("note: %0d expected beats belong to CTUs that were never done because their picture ended early",
                skipped);
 
-    // writes outside the model's beats
+    // writes outside the model's beats, and writes to CTUs a picture never finished
     foreach (dut_written[beat_index])
-      if (!expected.exists(beat_index) && !cut_short(beat_index << 5)) begin
+      if (cut_short(beat_index << 5)) begin
+        tail_written++;
+        if (tail_written <= 10)
+          $display("FAIL: write to 0x%0h, a CTU at or past the CTUs done of its picture", beat_index << 5);
+      end else if (!expected.exists(beat_index)) begin
         stray++;
         if (stray <= 10) $display("FAIL: write to 0x%0h, which the model does not expect", beat_index << 5);
       end
     check(stray == 0, $sformatf("end of run: %0d beats written outside the expected regions", stray));
+    check(tail_written == 0,
+          $sformatf("end of run: %0d beats written to CTUs past the CTUs done of their picture", tail_written));
 
     // notify beats, per context in order
     for (int ctx = 0; ctx < CONTEXT_COUNT_MAX; ctx++) begin
@@ -1033,7 +1266,28 @@ module tb_fme;
       $display("measure: read_bytes_per_ctu=unavailable");
       $display("measure: write_bytes_per_ctu=unavailable");
     end
+    measure_sustained();
     measure_true_displacement();
+  endfunction
+
+  // pictures after the first, so the pipeline fill is left out
+  function automatic void measure_sustained();
+    int limit;
+    int later_ctus;
+    real sustained;
+    bit limited = $value$plusargs("max_cycles_per_ctu=%d", limit);
+    if (first_picture == "" || !picture_last_notify.exists(first_picture) ||
+        notify_count <= picture_notifies[first_picture]) begin
+      $display("measure: sustained_cycles_per_ctu=unavailable");
+      check(!limited, "sustained cycles per CTU requested but fewer than two pictures were notified");
+      return;
+    end
+    later_ctus = notify_count - picture_notifies[first_picture];
+    sustained = real'(last_notify_cycle - picture_last_notify[first_picture]) / real'(later_ctus);
+    $display("measure: sustained_cycles_per_ctu=%0.2f", sustained);
+    if (limited)
+      check(sustained <= real'(limit),
+            $sformatf("sustained %0.2f cycles per CTU, the limit is %0d", sustained, limit));
   endfunction
 
   // share of textured blocks whose reference-0 vector is the pan
@@ -1043,6 +1297,7 @@ module tb_fme;
     string words[$];
     int total = 0;
     int hits = 0;
+    int minimum;
     bit requested = $test$plusargs("require_true_displacement") ||
                     (info.exists("true_displacement_required") && info["true_displacement_required"] != "0");
     file = $fopen({case_dir, "/textured.txt"}, "r");
@@ -1098,6 +1353,9 @@ module tb_fme;
       check(!requested, "true displacement share requested but textured.txt lists no block");
     end else begin
       $display("measure: true_displacement_share=%0.4f", real'(hits) / real'(total));
+      if ($value$plusargs("min_true_displacement=%d", minimum))
+        check(100.0 * real'(hits) >= real'(minimum) * real'(total),
+              $sformatf("true displacement on %0d of %0d textured blocks, below %0d%%", hits, total, minimum));
     end
   endfunction
 
