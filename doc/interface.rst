@@ -346,7 +346,10 @@ Errors and abort
 
 A read or write error response marks its picture. The picture starts no
 further CTUs, finishes those already started, and posts READ_ERROR or
-WRITE_ERROR with the CTUs done, which equals the records in memory.
+WRITE_ERROR with the CTUs done, which equals the records in memory. The data
+beats of a failed read are used as they arrive, so the records of the CTU
+whose read failed, and of every later CTU of that picture, are written but
+undefined. Records of earlier CTUs are exact.
 
 A write to ABORT sets abort pending. The context starts no further CTUs of its
 pictures. CTUs already started complete and their records are written. Every

@@ -27,6 +27,7 @@ RESET_CASE        ?= pan_testsrc
 RESET_AT          ?= 3000
 RESET_CYCLES      ?= 25
 ERROR_DATA_CASE   ?= read_error_dependent
+ERROR_DATA_UNDEFINED ?= 0:1:5
 PERF_CASE         ?= pan_edges
 PERF_LATENCY      ?= 200
 PERF_BUILDS       ?= large small
@@ -117,7 +118,8 @@ sims:
 	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RESET_CASE) +seed=$(SEED) \
 	  +reset_at=$(RESET_AT) +reset_cycles=$(RESET_CYCLES)
 	@cd $(ROOT) && $(STEP) large-$(ERROR_DATA_CASE)-error-data $(TESTS_DIR)/$(ERROR_DATA_CASE)/large-error-data.log tb \
-	  $(STEP_LIMIT) $(call sim_bin,large) +case=$(TESTS_DIR)/$(ERROR_DATA_CASE) +seed=$(SEED) +error_junk
+	  $(STEP_LIMIT) $(call sim_bin,large) +case=$(TESTS_DIR)/$(ERROR_DATA_CASE) +seed=$(SEED) +error_junk \
+	  +undefined_from=$(ERROR_DATA_UNDEFINED)
 	@cd $(ROOT) && $(STEP) large-$(RANDOM_STATE_CASE)-random-state \
 	  $(TESTS_DIR)/$(RANDOM_STATE_CASE)/large-random-state.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RANDOM_STATE_CASE) +seed=$(SEED) \

@@ -295,6 +295,11 @@ module tb_fme;
   int              notify_count = 0;
   int              beat_failures_printed = 0;
 
+  // CTUs whose records rest on the data of a failed read
+  string           undefined_key = "";
+  int              undefined_ctu = -1;
+  int              undefined_records = 0;
+
   function automatic string picture_key(int ctx, longint poc);
     return $sformatf("%0d:%0d", ctx, poc);
   endfunction
@@ -462,11 +467,16 @@ module tb_fme;
     check(leaves >= 1 && leaves <= 64, $sformatf("%s: leaf count %0d", what, leaves));
     if (leaves < 1 || leaves > 64) return;
 
-    // against the model
-    compare_beats({what, " record"}, record, 1 + leaves);
-    compare_beats({what, " motion field"}, picture.out + 2560 * addr_t'(picture.ctus) + 512 * addr_t'(beat.ctu), 16);
-    compare_beats({what, " decimated tile"}, picture.out + 3072 * addr_t'(picture.ctus) + 512 * addr_t'(beat.ctu),
-                  16);
+    // against the model, except where the specification leaves the record undefined
+    if (key == undefined_key && beat.ctu >= undefined_ctu) begin
+      undefined_records++;
+    end else begin
+      compare_beats({what, " record"}, record, 1 + leaves);
+      compare_beats({what, " motion field"},
+                    picture.out + 2560 * addr_t'(picture.ctus) + 512 * addr_t'(beat.ctu), 16);
+      compare_beats({what, " decimated tile"},
+                    picture.out + 3072 * addr_t'(picture.ctus) + 512 * addr_t'(beat.ctu), 16);
+    end
 
     // quadtree coverage, independent of the model
     width_in = picture.width - 64 * cx < 64 ? picture.width - 64 * cx : 64;
@@ -1168,6 +1178,21 @@ module tb_fme;
     end
   endtask
 
+  function automatic bit undefined_output(addr_t address);
+    picture_t picture;
+    addr_t size;
+    addr_t offset;
+    int ctu;
+    if (undefined_ctu < 0 || !pictures.exists(undefined_key)) return 1'b0;
+    picture = pictures[undefined_key];
+    size = OUTPUT_BYTES_PER_CTU * addr_t'(picture.ctus);
+    if (address < picture.out || address >= picture.out + size) return 1'b0;
+    offset = address - picture.out;
+    if (offset < 2560 * addr_t'(picture.ctus)) ctu = int'(offset / 2560);
+    else ctu = int'(((offset - 2560 * addr_t'(picture.ctus)) % (512 * addr_t'(picture.ctus))) / 512);
+    return ctu >= undefined_ctu;
+  endfunction
+
   // end of run
   function automatic bit cut_short(addr_t address);
     foreach (pictures[key]) begin
@@ -1196,7 +1221,7 @@ module tb_fme;
       addr_t address = beat_index << 5;
       beat_t actual = read_beat(address);
       if (actual != expected[beat_index]) begin
-        if (cut_short(address)) begin
+        if (cut_short(address) || undefined_output(address)) begin
           skipped++;
         end else begin
           mismatches++;
@@ -1206,6 +1231,8 @@ module tb_fme;
       end
     end
     check(mismatches == 0, $sformatf("end of run: %0d of %0d expected beats differ", mismatches, expected.size()));
+    if (undefined_records > 0)
+      $display("note: %0d records rest on the data of a failed read and were not compared", undefined_records);
     if (skipped > 0)
       $display("note: %0d expected beats belong to CTUs that were never done because their picture ended early",
                skipped);
@@ -1216,7 +1243,7 @@ module tb_fme;
         tail_written++;
         if (tail_written <= 10)
           $display("FAIL: write to 0x%0h, a CTU at or past the CTUs done of its picture", beat_index << 5);
-      end else if (!expected.exists(beat_index)) begin
+      end else if (!expected.exists(beat_index) && !undefined_output(beat_index << 5)) begin
         stray++;
         if (stray <= 10) $display("FAIL: write to 0x%0h, which the model does not expect", beat_index << 5);
       end
@@ -1374,6 +1401,14 @@ module tb_fme;
     if ($value$plusargs("reset_at=%d", value)) reset_at = longint'(value);
     if ($value$plusargs("reset_cycles=%d", value)) reset_cycles = value;
     if ($value$plusargs("junk_seed=%d", value)) junk_seed = longint'(value);
+    begin
+      string undefined_arg;
+      int undefined_ctx;
+      int undefined_poc;
+      if ($value$plusargs("undefined_from=%s", undefined_arg) &&
+          $sscanf(undefined_arg, "%d:%d:%d", undefined_ctx, undefined_poc, undefined_ctu) == 3)
+        undefined_key = picture_key(undefined_ctx, undefined_poc);
+    end
     if ($value$plusargs("seed=%d", value)) void'($urandom(value));
     use_irq = $test$plusargs("irq");
     verbose = $test$plusargs("verbose");
