@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. Each row gives the failing case
 they showed, its severity, the fix taken into the design, and the test or run
 that covers it. Rows 11 to 15 come from a second reading of the plan against
-the requirements. The column "status" says whether that test runs in
-``make test`` today.
+the requirements. Every test named here runs in ``make test`` unless the row
+names another target.
 
 Findings
 --------
@@ -28,8 +28,8 @@ Findings
      - Picture-wide rings of 200 full-resolution and 48 decimated rows per
        reference, one 64x64 region and one decimated tile per CTU and
        reference.
-     - ``make perf``: cycles and bytes per CTU at 200-cycle latency with
-       random backpressure.
+     - ``make -C dv perf``: cycles and bytes per CTU at 200-cycle latency
+       with random backpressure on every channel.
    * - 2
      - Edge CTUs of a 1080-row picture read rows 1080 to 1087, and A1 named a
        block that was never searched.
@@ -52,13 +52,15 @@ Findings
        from it.
      - high
      - Three banks per context (edit, staged, active).
-     - Register unit test of commit and binding.
+     - Register unit test of commit and binding, and top-level case
+       ``retune_queued``.
    * - 5
      - A second commit before binding changed the meaning of an epoch
        already submitted.
      - medium
      - A second commit takes a new epoch and the replaced epoch is rejected.
-     - Register unit test of two commits before a bind.
+     - Register unit test of two commits before a bind, and top-level case
+       ``retune_queued``.
    * - 6
      - A partly written co-located field stayed usable after a read error.
      - medium
@@ -70,13 +72,17 @@ Findings
        buffers.
      - medium
      - Reads carry an abort generation, and late returns retire as aborted.
-     - Planned: top-level abort test with reads outstanding.
+     - Top-level case ``abort_queued`` at 200-cycle latency, which retires
+       every queued descriptor as ABORTED and fences the context's reads and
+       writes after abort done.
    * - 8
      - Reset in mid-traffic left torn AXI transactions.
      - medium
      - ``rst_n`` resets both AXI interfaces, and assertions catch responses
        without requests.
-     - Top-level reset test with an access in the first cycle after reset.
+     - Top-level reset step ``large-pan_testsrc-reset``: reset in mid-run,
+       checks that no port is ready in reset and an access in the first cycle
+       after it.
    * - 9
      - Ties broken toward the shortest vector gave wrong vectors on edges.
      - medium
@@ -89,21 +95,25 @@ Findings
      - medium
      - The next picture is dispatched once the previous one's last CTU has
        started.
-     - ``make perf`` with one context on small pictures.
+     - ``make -C dv perf`` runs one context alone, and its sustained cycles
+       per CTU include every picture boundary after the first.
    * - 11
      - A picture cut short by an error left its successor waiting forever
        for writes that never come, and all contexts with it.
      - high
      - The predecessor's end also releases the wait, and a successor that
        reads the output of a failed predecessor ends with DEPENDENCY.
-     - Planned: top-level read-error test with a dependent picture queued.
+     - Top-level case ``read_error_dependent``: the failing picture ends
+       READ_ERROR with an exact prefix and an untouched tail, and its
+       dependant ends DEPENDENCY.
    * - 12
      - An abort was reported done while started CTUs still had records to
        write.
      - high
      - Abort done waits for every completion, every write response and every
        read of the context.
-     - Planned: top-level abort test that checks memory after abort done.
+     - Top-level case ``abort_queued``: any write of the context after abort
+       done fails the test.
    * - 13
      - Whether a co-located field was usable depended on when the doorbell
        was rung.
@@ -111,8 +121,9 @@ Findings
      - Usability is decided at dispatch from the predecessor's state, which
        is the same whatever the timing, and a later failure of that
        predecessor ends the dependent picture with DEPENDENCY.
-     - Register unit test of the flag; planned top-level test with both
-       doorbell timings.
+     - Register unit test of the flag, and top-level case
+       ``doorbell_timing`` with both doorbell timings against one
+       expectation.
    * - 14
      - The motion field of an unsearched reference was undefined but later
        used.
@@ -126,4 +137,5 @@ Findings
      - medium
      - Every descriptor up to the tail at the time of the abort is read and
        retired as ABORTED before abort done.
-     - Planned: top-level abort test with descriptors queued.
+     - Top-level case ``abort_queued``: exactly one completion for every
+       descriptor submitted before the abort.

@@ -18,7 +18,8 @@ STEP       = dv/scripts/run_step.sh $(RESULTS)
 ALL_CASES         := $(sort $(basename $(notdir $(wildcard tests/cases/*.json))))
 LONG_CASES        ?= pan_hd
 CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_skip address_4g geometry_change \
-                     multi_context retune_queued read_error_dependent abort_queued doorbell_timing
+                     multi_context retune_queued read_error_dependent abort_queued doorbell_timing \
+                     tall_1080 ref1_only unused_ref1 diagonal_ties crafted_colmv
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES),$(ALL_CASES))
 POPPY_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -66,23 +67,37 @@ VERILATE_EXTRA ?= --x-initial unique
 
 .NOTPARALLEL:
 
-.PHONY: test test-full perf generate verilate sims unit summary clean-results
+.PHONY: mutant-top test test-full perf perf-build perf-steps generate verilate sims unit summary clean-results
 
-test: clean-results generate verilate sims unit summary
+test: clean-results generate verilate sims perf-steps unit summary
 
 test-full:
 	@$(MAKE) test CASES="$(FULL_CASES)"
 
-perf: clean-results
-	@cd $(ROOT) && $(call gen_step,$(PERF_CASE))
+perf: clean-results perf-build perf-steps summary
+
+perf-build:
 	@cd $(ROOT) && $(foreach build,$(PERF_BUILDS),$(call verilate_step,$(build));) true
+
+# the measurements, also part of test
+perf-steps:
+	@cd $(ROOT) && $(call gen_step,$(PERF_CASE))
 	@cd $(ROOT) && $(foreach build,$(PERF_BUILDS), \
 	  MEASURE_TARGET="make -C dv perf, $(build) build" \
 	  $(STEP) perf-$(build)-$(PERF_CASE) $(TESTS_DIR)/$(PERF_CASE)/perf-$(build).log tb $(PERF_LIMIT) \
 	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(PERF_CASE) +seed=$(SEED) +latency=$(PERF_LATENCY) \
 	    +require_true_displacement +min_true_displacement=$(PERF_MIN_SHARE) \
 	    +max_cycles_per_ctu=$(PERF_CYCLES_$(build));) true
-	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES)
+
+# the top-level test a drawn mutant runs against, one build
+MUTANT_CASES ?= quick_testsrc edge_partial multi_context abort_queued
+mutant-top: clean-results
+	@cd $(ROOT) && $(foreach case,$(MUTANT_CASES),$(call gen_step,$(case));) true
+	@cd $(ROOT) && $(call verilate_step,large)
+	@cd $(ROOT) && $(foreach case,$(MUTANT_CASES), \
+	  $(STEP) large-$(case) $(TESTS_DIR)/$(case)/large.log tb $(STEP_LIMIT) \
+	    $(call sim_bin,large) +case=$(TESTS_DIR)/$(case) +seed=$(SEED) $(CASE_ARGS_$(case));) true
+	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS)
 
 clean-results:
 	@cd $(ROOT) && mkdir -p $(TESTS_DIR) && rm -f $(RESULTS)

@@ -24,6 +24,7 @@ broken=0
 for id in "${ids[@]}"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ file line class old new test <<<"$row"
+  test=${MUTANT_FORCE_TEST:-$test}
   copy="$work/m$id"
   rm -rf "$copy"
   mkdir -p "$copy"
