@@ -71,7 +71,8 @@ Findings
      - A descriptor read that returned after an abort ran into reclaimed
        buffers.
      - medium
-     - Reads carry an abort generation, and late returns retire as aborted.
+     - A descriptor that returns while an abort is pending retires as
+       ABORTED, and abort done waits for the outstanding descriptor read.
      - Top-level case ``abort_queued`` at 200-cycle latency, which retires
        every queued descriptor as ABORTED and fences the context's reads and
        writes after abort done.

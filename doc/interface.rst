@@ -71,7 +71,8 @@ of one picture return their responses in order. W beats follow AW order.
 
 The notify stream is valid/ready. A beat is sent only after the write response
 of the CTU's record, which is the last write of that CTU, so the motion field,
-decimated tile and record are all in memory. A stalled notify port holds the
+decimated tile and record are all in memory. A CTU with an error response on
+any of its writes gets no beat. A stalled notify port holds the
 record writer and, behind it, the pipeline. Nothing is dropped.
 
 Reset
@@ -366,7 +367,8 @@ Completion entry
 
 Every descriptor produces exactly one completion entry, in the order the
 descriptors of that context were read. The entry carries context, POC,
-status, CTUs done and the cycles from dispatch to posting.
+status, CTUs done and the cycles from the write of the picture slot at
+dispatch to posting (0 for a descriptor that never ran).
 
 ======  ============  ====================================================
 code    status        meaning

@@ -39,7 +39,7 @@ for id in "${ids[@]}"; do
 
   log="$copy/mutant.log"
   if ! (cd "$copy" && timeout "$limit" verilator --lint-only -Wno-fatal -f rtl/fme_large.f \
-    --top-module fme_top_large) >"$log.build" 2>&1; then
+    -f rtl/checkers/fme_checkers.f --top-module fme_top_large) >"$log.build" 2>&1; then
     echo "mutant $id: does not build ($file:$line)"
     broken=$((broken + 1))
     continue

@@ -6,7 +6,7 @@ module fme_decision_emit
     input  logic                                               rst_n,
     input  logic                                               decision_emit_start,
     input  classified_t                                        decision_emit_classified,
-    // The analysis tag is checked at the join, and the header takes a few slot fields.
+    // The decision checker compares the analysis tag, and the header takes a few slot fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input  analysis_t                                          decision_emit_analysis,
     input  slot_t                                              decision_emit_slot,

@@ -39,6 +39,11 @@ module fme_motion
     output motion_result_t                                     me_tc_result
 );
 
+  // The refinement splits a band into one stripe an engine, so only these counts are built.
+  if (ENGINES != 1 && ENGINES != 4) begin : g_engines_check
+    $error("fme_motion: ENGINES must be 1 or 4");
+  end
+
   typedef enum logic [3:0] {
     CTU_IDLE,
     CTU_SNAPSHOT,

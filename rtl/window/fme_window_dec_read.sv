@@ -95,7 +95,7 @@ module fme_window_dec_read
     end
   end
 
-  // stage 1: the six groups from the first one, all at one column address
+  // stage 1: every group from the first one, all at one column address
   for (genvar bank = 0; bank < DEC_BANKS; bank++) begin : g_bank
     logic [DEC_BANK_W:0] distance;
     assign distance = (5'(bank) >= 5'(s1_group_q)) ? 5'(bank) - 5'(s1_group_q) :

@@ -127,8 +127,9 @@ module fme_record_writer
   logic                                       ctu_fifo_ready;
   logic                                       ctu_fifo_valid;
   notify_t                                    ctu_head;
-  logic         [              CtuCountW-1:0] ctus_done_q;
-  logic                                       notify_take;
+  logic                                       done_fifo_valid;
+  logic                                       done_head_error;
+  logic                                       ctu_pop;
 
   // Occupancies are not needed here, and the FIFO checker covers them.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -136,6 +137,9 @@ module fme_record_writer
   logic         [$clog2(DataFifoDepth+1)-1:0] w_fifo_count;
   logic         [   $clog2(BurstDepth+1)-1:0] burst_fifo_count;
   logic         [              CtuCountW-1:0] ctu_fifo_count;
+  logic         [              CtuCountW-1:0] done_fifo_count;
+  // The done FIFO holds no more entries than the CTU FIFO, so it never fills.
+  logic                                       done_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // input register
@@ -351,8 +355,9 @@ module fme_record_writer
           poc: job_slot_cfg[in_beat.tag.slot].poc,
           index: in_beat.tag.index
       };
-  assign notify_valid = ctu_fifo_valid && (ctus_done_q != '0);
-  assign notify_take = notify_valid && notify_ready;
+  // A CTU whose write failed has no record in memory, so its entry leaves without a beat.
+  assign notify_valid = ctu_fifo_valid && done_fifo_valid && !done_head_error;
+  assign ctu_pop = ctu_fifo_valid && done_fifo_valid && (done_head_error || notify_ready);
 
   fme_fifo #(
       .WIDTH($bits(notify_t)),
@@ -364,18 +369,26 @@ module fme_record_writer
       .fifo_in_ready_o(ctu_fifo_ready),
       .fifo_in_data_i(ctu_push_data),
       .fifo_out_valid_o(ctu_fifo_valid),
-      .fifo_out_ready_i(notify_take),
+      .fifo_out_ready_i(ctu_pop),
       .fifo_out_data_o(ctu_head),
       .fifo_count_o(ctu_fifo_count)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctus_done_q <= '0;
-    end else if (rw_job_ctu_done_valid != notify_take) begin
-      ctus_done_q <= rw_job_ctu_done_valid ? ctus_done_q + 1'b1 : ctus_done_q - 1'b1;
-    end
-  end
+  // acknowledged CTUs in order, never more than the entries above
+  fme_fifo #(
+      .WIDTH(1),
+      .DEPTH(CtuDepth)
+  ) u_done_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid_i(rw_job_ctu_done_valid),
+      .fifo_in_ready_o(done_fifo_ready),
+      .fifo_in_data_i(rw_job_ctu_done_error),
+      .fifo_out_valid_o(done_fifo_valid),
+      .fifo_out_ready_i(ctu_pop),
+      .fifo_out_data_o(done_head_error),
+      .fifo_count_o(done_fifo_count)
+  );
 
   assign notify_ctx = ctu_head.ctx;
   assign notify_poc = ctu_head.poc;

@@ -201,6 +201,7 @@ module tb_fme_record_writer;
   ctu_t ctus[$];
   ctu_t done_expect[$];
   ctu_t notify_expect[$];
+  int notify_wanted;
   wr_beat_t beats[$];
   logic [AXI_DATA_W-1:0] expected_mem[longint unsigned];
   bit acked[longint unsigned];
@@ -269,15 +270,17 @@ module tb_fme_record_writer;
       end
       ctus.push_back(ctu);
       done_expect.push_back(ctu);
-      notify_expect.push_back(ctu);
+      // a CTU whose write failed has no record in memory and gets no notify beat
+      if (!ctu.error) notify_expect.push_back(ctu);
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    while (cycle < CycleLimit && notified < CtuCount) @(posedge clk);
+    notify_wanted = notify_expect.size();
+    while (cycle < CycleLimit && (notified < notify_wanted || done_expect.size() != 0)) @(posedge clk);
     repeat (50) @(posedge clk);
-    if (notified != CtuCount) begin
+    if (notified != notify_wanted || notify_expect.size() != 0) begin
       $error("tb: watchdog after %0d cycles with %0d of %0d CTUs notified", cycle, notified,
-             CtuCount);
+             notify_wanted);
       errors++;
     end
     foreach (expected_mem[line]) begin
