@@ -54,7 +54,10 @@ Job to source fetch and window
 beat per picture. The source fetch reports ``sf_job_ctu_start`` (slot and
 index) for every CTU it starts and ``sf_job_pic_started`` (slot) when it has
 started the picture's last CTU or stopped at the limit. Any unit that sees an
-error response reports it with ``*_job_err`` and the slot.
+error response reports it with ``*_job_err`` and the slot. The source fetch
+and the window also drive ``sf_job_slot_reading`` and
+``win_job_slot_reading``, one bit per slot, while a read of that slot may
+still return, and the job unit posts no completion for the slot meanwhile.
 
 Source fetch outputs
 ^^^^^^^^^^^^^^^^^^^^
@@ -83,7 +86,7 @@ to the next CTU.
 ``me_win_full_req`` (``win_full_req_t``, with a valid) returns
 ``win_full_row_t`` (70 samples from column ``x``, row ``y``, clamped to the
 picture) exactly ``WIN_FULL_LATENCY`` cycles later. ``me_win_dec_req``
-(``win_dec_req_t``) returns ``win_dec_column_t`` (19 decimated samples of
+(``win_dec_req_t``) returns ``win_dec_column_t`` (23 decimated samples of
 column ``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` cycles
 later. Neither request ever stalls, so the window schedules its fill writes
 around them. One request of each kind may be made every cycle.
@@ -114,4 +117,894 @@ and sees ``rd_req_ready[c]``. Returned beats appear on ``rd_beat_valid[c]``
 with ``rd_beat[c]`` (``rd_beat_t``) and cannot be refused. A client issues a
 request only when it has room for every beat. The manager grants requests
 round-robin while fewer than 16 bursts are outstanding. The record writer
-drives the write channels through the manager, which checks and counts them.
+drives the write channels through the manager, which counts them.
+
+Register file
+-------------
+
+``fme_regfile`` terminates the AXI4-Lite port, decodes the global registers
+and forwards every context address to the job unit over a one-request
+register bus (``reg_job_req_*``). It handles one read and one write at a
+time. Each channel captures its address in a holding register with bits 1:0
+cleared, and ``arready`` or ``awready`` stays low until that transfer's
+response has been taken. Write data is accepted only after the address, so a
+W beat that arrives first waits with ``wready`` low.
+
+A global read returns ``rvalid`` two cycles after the AR handshake. A read of
+a context address is issued on the bus the cycle after the AR handshake, the
+context answers one cycle after it accepts, and ``rvalid`` follows one cycle
+later. A context write is forwarded in the cycle of the W handshake, and
+``wready`` is the job unit's ready for that request, so ``wready`` depends
+combinationally on ``wvalid`` and on the addressed context (a context holds
+it low for table and edit-field writes during the post-commit copy). When a
+read and a write are both ready for the bus, the read goes first and the
+write waits until the read response is back, so the read sees the old value.
+A global write is accepted without waiting.
+
+==========================  =====  ======================================
+storage                     kind   contents
+==========================  =====  ======================================
+``enable_q``                flops  CTRL enable, 1 bit
+``irq_event_q``             flops  IRQ_STATUS bits 3:1 (bit 0 is unused)
+``irq_enable_q``            flops  IRQ_ENABLE, 4 bits
+``counter_q``               flops  five 32-bit event counters
+address and data holding    flops  2 x 16-bit addresses, 32-bit read data
+==========================  =====  ======================================
+
+IRQ_STATUS bit 0 is not stored. It is the completion queue's valid, so it
+cannot be cleared by software. An event in the cycle of a W1C write keeps its
+bit set because the event assignment follows the clear. A write to CNT_CLEAR
+wins over a counter event in the same cycle. ``irq`` is a combinational
+function of flops and the completion valid, and the top level gates it, like
+every handshake output of both AXI ports and the notify port, with the
+synchronized reset.
+
+Job and context unit
+--------------------
+
+``fme_job`` owns the descriptor rings, the configuration banks, the picture
+slots and the completion queue. It is built from one ``fme_job_context`` per
+context and four shared blocks.
+
+=====================  ==================================================
+module                 role
+=====================  ==================================================
+``fme_job_context``    ring pointers, one held descriptor, three
+                       configuration banks, per-QP table, abort and status
+``fme_job_fetch``      round-robin descriptor reads, one request register
+``fme_job_dispatch``   round-robin dispatch, three-stage slot fill
+``fme_job_slots``      four picture slots, progress, errors, completion
+                       requests
+``fme_fifo``           32-entry completion queue
+=====================  ==================================================
+
+Register requests are decoded by context region. An address past the last
+context of the build is acknowledged at once and reads as 0.
+
+Descriptor fetch
+^^^^^^^^^^^^^^^^
+
+A context asks for a descriptor while it holds none, has no read pending,
+and its ring head differs from the tail (the tail captured at an abort while
+one is pending). ``fme_job_fetch`` grants one context a cycle, round-robin,
+only while the completion queue has an unreserved entry, and reserves that
+entry at the grant, so the queue can never overflow and its ``in_ready`` is
+left unused. The request register issues a two-beat burst (64 bytes) on read
+client 0. A FIFO of context numbers, one entry per context, routes the
+returned beats, and a toggle marks the second beat. The context validates the
+first beat (context field, QP, source and luma addresses) on arrival and the
+second beat (decimated, co-located and output addresses) as it lands, and
+ends with a held descriptor of status OK, DESC_ERROR or DESC_READ.
+
+Dispatch
+^^^^^^^^
+
+Dispatch is a three-cycle pipeline.
+
+=========  ============================================================
+cycle      work
+=========  ============================================================
+select     eligibility and epoch check of every context, round-robin
+           pick, lowest free slot, table RAM read of the picture's QP row,
+           bank binding
+s1         QP row returns, CTU columns and rows from the bound
+           configuration
+s2         slot contents, output region bases ``out + 2560 n`` and
+           ``out + 3072 n`` as shifts and adds, reference and field use,
+           dependency flags against the predecessor's slot
+slot       ``fme_job_slots`` writes the slot, the slot number enters the
+           source fetch and window queues
+=========  ============================================================
+
+A context is eligible when the scheduler is enabled, its held descriptor is OK
+and no abort is pending, a slot is free, and it has no picture in flight or
+one whose last CTU has started. An eligible context whose epoch matches
+neither bank has its descriptor marked for retirement with EPOCH_ERROR. Slots
+held in s1 and s2 are not free, so a picture can be selected every cycle. The
+dependency test compares the new picture's decimated-reference and co-located
+addresses with the predecessor's output regions read from the slot table in
+s2. While a context has a picture in select, s1 or s2, its completions are
+held, so the predecessor named by the new slot is still in the table when the
+slot is written.
+
+Banks and the per-QP table
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each context keeps its three configuration banks in flops and their roles in
+three 2-bit bank pointers. The per-QP table of all three banks sits in six
+byte-wide single-port RAMs, one per byte lane of a row (lanes 1:0
+thr_homogeneous, 3:2 thr_flat, 5:4 lambda), at address ``52 bank + qp``.
+Byte strobes of a table write become lane enables. The RAM port is shared in
+fixed priority: a dispatch read, then a register access, then the
+post-commit copy. A register access to the table is refused in the cycle of
+a dispatch of its context, and the copy yields to a dispatch in any phase.
+
+The copy reads a row in one cycle and writes it in the next, so it takes two
+cycles for each of the 52 rows when no dispatch intervenes. If a dispatch
+takes the port in the cycle the read data arrives, the row is kept in
+``copy_hold_q`` and written afterwards. Table and edit-field writes wait for
+the copy.
+
+Slots and completion
+^^^^^^^^^^^^^^^^^^^^
+
+``fme_job_slots`` counts started and acknowledged CTUs per slot. An error,
+an abort of the slot's context or a failure of the predecessor it depends on
+marks the slot failed and lowers ``ctu_limit`` to the CTUs started so far,
+counting a start in the same cycle. A slot requests completion when the
+source fetch has reported the picture started, every CTU up to the limit is
+acknowledged, neither the source fetch nor the window has a read of the slot
+outstanding (``unit_job_slot_reading``), its predecessor has completed, and
+no dispatch of its context is in progress. Completions push in fixed priority,
+lowest slot first and then retired descriptors of the lowest context. A
+descriptor that does not run retires only while its context has nothing in
+flight, so entries keep ring order. The cycle count of an entry starts when
+the slot is written, two cycles after the select cycle.
+
+=================  ====================  ================  ======================
+storage            kind                  size              contents
+=================  ====================  ================  ======================
+``u_table``        ``fme_ram_sp`` x 6    156 x 8           per-QP table, per
+                   per context                             context
+``cfg_bank_q``     flops                 3 x 57            configuration banks,
+                                                           per context
+``desc_q``         flops                 329               held descriptor, per
+                                                           context
+``cfg_q``          flops                 4 x 547           slot table
+``u_cpl_queue``    ``fme_fifo`` (flops)  32 x 83           completion entries
+``u_tag_fifo``     ``fme_fifo`` (flops)  8 x 3 (4 x 2      contexts of descriptor
+                                         small)            reads in flight
+``u_sf_queue``,    ``fme_fifo`` (flops)  4 x 2 each        slot numbers for the
+``u_win_queue``                                            source fetch and window
+=================  ====================  ================  ======================
+
+The slot contents are reset because their context and dependency fields
+steer control. Descriptor and bank data flops are not reset.
+
+AXI4 manager
+------------
+
+``fme_axi_manager`` merges the four read clients onto AR, routes R beats by
+ID, and passes the record writer's AW and W streams through. Every address
+and write data path is registered in an ``fme_skid`` (two entries, registered
+ready), so the manager adds one cycle to AR, AW and W. R and B are captured
+in a plain register and delivered to the client one cycle later.
+
+A read request is granted round-robin, starting after the last grant, when
+the AR skid has room and fewer than 16 bursts are outstanding. The grant is
+combinational on ``rd_req_valid`` and drives ``rd_req_ready`` in the same
+cycle, so one request moves a cycle at most. The outstanding count rises at
+the grant and falls when a burst's last beat leaves the R register. ARID is
+the client number, and R beats are routed by RID with ``err`` taken from
+``rresp[1]``. BID is returned to the record writer unchanged.
+
+``rready`` and ``bready`` are held high from the first cycle after reset,
+because every client reserved room for its beats before it asked. Nothing in
+the manager stalls on a client. Address and data channels stall only on the
+memory's AWREADY, WREADY and ARREADY. The manager does not check bursts. It
+counts R beats and accepted W beats for CNT_RD_BEATS and CNT_WR_BEATS. The
+checks on burst length, alignment and ordering are assertions of the
+manager's checker, which is bound to it in simulation.
+
+==================  ====================  ========  ==========================
+storage             kind                  size      contents
+==================  ====================  ========  ==========================
+``u_ar_skid``       ``fme_skid`` (flops)  2 x 48    ID, address, length
+``u_aw_skid``       ``fme_skid`` (flops)  2 x 48    ID, address, length
+``u_w_skid``        ``fme_skid`` (flops)  2 x 257   data and last
+R and B registers   flops                 262, 5    returned beat, response
+==================  ====================  ========  ==========================
+
+Source fetch and decimator
+--------------------------
+
+``fme_source_fetch`` walks the CTUs of one picture at a time, reads each
+CTU's source tile into one of three buffer entries, clamps it at the right
+edge, builds the decimated tile with ``fme_decimator``, and then serves the
+same entry to the analysis as a row stream and to the motion search as a
+random-access row port.
+
+========  ================================================================
+stage     work
+========  ================================================================
+walk      takes a slot from ``job_sf_pic``, starts one CTU a cycle into the
+          entry at the allocation pointer while it is free and the index is
+          below ``ctu_limit``, reports ``sf_job_ctu_start``
+issue     one 16-beat burst per four rows, ``height_in / 4`` bursts a CTU
+          (rows past the bottom edge are never read)
+receive   beat counter of the receiving entry, right-edge clamp, first
+          error per CTU to ``sf_job_err``
+write     clamped quarter row into both buffer copies and the decimator
+decimate  horizontal sums of four, vertical accumulation over four rows,
+          tile row at every fourth row, bottom-edge fill after the last beat
+serve     analysis rows in order, motion token, motion reads and release
+========  ================================================================
+
+Columns past ``W - 1`` take the sample of column ``W - 1``. Because widths
+are multiples of 8, that sample is sample 7 or 15 of its beat, and a later
+beat of the same row repeats the value held in ``recv_edge_q``. Rows past
+``H - 1`` are never fetched. Both read ports clamp the row index to
+``height_in - 1``, and the decimator writes the tile rows past the edge as
+``(h + 2) >> 2`` of the last row's horizontal sums ``h``, which equals the
+rounded mean of four copies of that row.
+
+The buffer is held twice, one copy per reader, and every beat is written to
+both, so the motion port never waits for the analysis stream. A motion read
+returns all 64 samples of a row two cycles after ``me_sf_rd_en`` (RAM, then
+``me_samples_q``). The analysis stream issues a row read only while the
+3-entry row FIFO has room for it and the read in flight, which sustains one
+row a cycle when the analysis takes every row.
+
+An entry is complete when its decimated tile is finished. It is then
+streamed to the analysis and offered as a token that carries the whole tile.
+It becomes free only after its last row has been streamed and the motion
+search has released it, all in entry order. A full CTU is 256 read beats,
+and R beats arrive at most one a cycle. The walk stalls only on a busy entry,
+and read data is never refused because the entry was allocated before its
+first burst. ``sf_job_slot_reading`` is set for a slot while the walk can
+still start its CTUs or an entry of the slot is still receiving beats.
+
+====================  =====================  =========  =======================
+storage               kind                   size       contents
+====================  =====================  =========  =======================
+``u_motion_bank``     ``fme_ram_1r1w`` x 4   192 x 160  motion copy, 16
+                                                        samples a word, address
+                                                        ``{entry, row}``
+``u_analysis_bank``   ``fme_ram_1r1w`` x 4   192 x 160  analysis copy, same
+                                                        layout
+``tile_q``            flops                  3 x 2560   decimated tiles
+``acc_q``,            flops                  16 x 14,   decimator column
+``last_row_hsum_q``                          16 x 12    accumulators
+``u_row_fifo``        ``fme_fifo`` (flops)   3 x 685    analysis rows
+entry tags and        flops                  3 x 79     CTU tag and source
+addresses                                               address per entry
+====================  =====================  =========  =======================
+
+A bank holds one quarter row (16 samples) of every row of the three entries.
+A row read enables all four banks. Writes and reads never meet on one
+address because the readers see only complete entries.
+
+Window cache
+------------
+
+``fme_window`` keeps picture-wide rings of reference rows, fills them ahead of
+the motion search from memory, and serves the search's row and column
+requests from them without ever stalling a request. Each reference has a
+full-resolution ring of 200 rows and a decimated ring of 48 rows (three tile
+rows). A co-located field reader keeps the vectors of the next CTUs.
+
+==========================  ================================================
+module                      role
+==========================  ================================================
+``fme_window``              picture queue, head CTU, ready bits, errors,
+                            ``win_job_slot_reading``
+``fme_window_walker`` x 4   fill order of one ring (full and decimated, per
+                            reference), gate, credits, landed position
+``fme_window_colmv``        co-located field reads, two CTU entries
+``fme_window_arbiter`` x 2  round-robin request register per read client
+``fme_window_full_land``    placement of full-resolution beats
+``fme_window_full_ring``    write buffer and eight banks per reference
+``fme_window_full_read``    70-sample row reads
+``fme_window_dec_land``     routing of decimated and co-located beats
+``fme_window_dec_ring``     tile buffer and twelve banks per reference
+``fme_window_dec_read``     decimated column reads
+==========================  ================================================
+
+Picture queue and head
+^^^^^^^^^^^^^^^^^^^^^^
+
+Slots from ``job_win_pic`` enter a 4-entry queue with 4-bit sequence
+numbers, which let every walker tell whether a picture is ahead of or behind
+the head. The head CTU follows the motion search. It moves on
+``me_win_ctu_done`` in raster order and leaves the picture when its index
+reaches the slot's ``ctu_limit``, so a picture cut short by an error or abort
+is left at once. The ready bits are registered. In the cycle of
+``me_win_ctu_done`` they are computed for the next CTU instead of the
+current one, so the bits are already valid for the new head in the following
+cycle. A reference the picture does not search is reported ready.
+
+``win_me_coarse_ready[r]`` and ``win_me_fine_ready[r]`` compare the ring's
+landed position with the last fill item the head CTU needs: the same CTU row
+as the head and a column up to two (decimated) or three (full resolution)
+columns to the right, clipped to the picture. ``win_me_colmv_ready`` is set
+when the head entry of the co-located reader holds this CTU or the picture
+uses no field.
+
+Fill order
+^^^^^^^^^^
+
+Each walker runs through the pictures of the queue in order and, per picture,
+through items ``(step, col)``, one step per CTU row and one item per CTU
+column. An item is a run of 16-beat bursts on read client 2 (full
+resolution) or 3 (decimated).
+
+===================  ========================  ============================
+ring                 unit (one burst)          units per item
+===================  ========================  ============================
+full resolution      four rows of one tile     33 at step 0 (rows 0 to
+                                               131), then 16 (64 rows),
+                                               never past the picture
+decimated            one decimated tile        2 at step 0, then 1
+===================  ========================  ============================
+
+Before its first burst an item passes a gate that keeps it from overwriting
+ring rows that are still needed. For step ``s > 0`` the gate opens when the
+head has passed the CTU of row ``s - 1`` at the item's column plus the reach
+(three columns full, two decimated), clipped to the last column. Step 0
+waits in the same way on the last CTU row of the previous picture that used
+the ring. A picture whose head has already moved past it is abandoned. A
+decimated item whose source is the predecessor's own output also waits until
+the predecessor has acknowledged that CTU or has ended.
+
+Each walker holds credits for its landing buffer (64 beats full resolution,
+two tiles decimated) and raises a burst only when it can pay for all of its
+beats, so the read client always has room for returned data. The landed
+position moves when the last beat of an item's last burst is written into
+the banks. A tag FIFO of four items keeps these positions in request order.
+
+Landing and banks
+^^^^^^^^^^^^^^^^^
+
+Returned beats pass a beat register and are placed by the head of an 8-entry
+burst FIFO. A full-resolution beat (one 16-sample word) of ring row ``y`` and
+word column ``c`` goes to bank ``(c + 2 y) mod 8``. Words past the picture's
+right edge are discarded and their credit returned. Kept words wait in the
+reference's 64-entry write buffer and drain to their bank in any cycle that
+bank is not read. Because a read touches six consecutive banks and the
+mapping turns by two banks per row, reads running down a column leave every
+bank free within four rows.
+
+Decimated beats fill one of two tile registers per reference. A tile is then
+written as four groups of four rows, one word of four columns by four rows a
+group per cycle, into the bank of its ring slot and group. A group skips any
+cycle its bank is read. Co-located beats are saturated to 10 bits per
+component as they land in one of the reader's two entries.
+
+Read pipelines
+^^^^^^^^^^^^^^
+
+=======  ====================================  ================================
+cycle    full resolution                       decimated
+=======  ====================================  ================================
+request  clamp ``y`` to the picture and ``x``  clamp ``x`` and ``y`` to the
+         to ``-69`` to ``W - 1``, row base     decimated picture, ring row
+s1       six banks read, address per bank      seven groups read at one column
+                                               address
+s2       rotate, shift by ``x mod 16``,        pick the column, order the rows,
+         fill left and right of the picture    repeat the edge rows
+out      70-sample row register                column register
+=======  ====================================  ================================
+
+Both pipelines return data exactly three cycles after the request, as
+``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. Reads have priority over
+fills at every bank, which is why a read never stalls. Both references share
+one read pipeline of each kind, and ``ref_sel`` picks the ring.
+
+A burst with an error response gives one ``win_job_err`` pulse for its slot,
+the two clients taking turns when both report together. A slot is reported
+in ``win_job_slot_reading`` while it is in the window's queue or has a burst
+on either client between its AR handshake and its last beat. The bit is
+registered, so it follows these events by one cycle.
+
+Sizes of the small build, where they differ, are in parentheses.
+
+=====================  ===============================  =================  =================================
+storage                kind                             size               contents
+=====================  ===============================  =================  =================================
+``u_full_ring.u_ram``  ``fme_ram_sp`` x 8 a reference   6000 (3000) x 160  full-resolution ring
+``u_write_buffer``     ``fme_ram_1r1w`` a reference     64 x 177           beats waiting for a bank
+``u_dec_ring.u_ram``   ``fme_ram_sp`` x 12 a reference  240 (120) x 160    decimated ring
+``tile_q``             flops                            2 x 2 x 2560       decimated tiles waiting for banks
+``entry_data_q``       flops                            2 x 2560           co-located vectors
+``u_desc_fifo`` x 2    ``fme_fifo`` (flops)             8 x 21             bursts in flight
+walker tags            flops                            4 x 4 x 17         landed positions
+read output registers  flops                            700, 230           row and column
+=====================  ===============================  =================  =================================
+
+Analysis
+--------
+
+``fme_analysis`` copies every source row into two 2-entry row FIFOs, one for
+``fme_spatial`` and one for ``fme_direction``, and joins their per-CTU
+results. A row is taken only when both FIFOs have room, so either analyzer
+can run up to two rows ahead of the other. The join waits for both results,
+replaces the intra list of every node that is not textured with planar, DC,
+horizontal and vertical, and holds the ``analysis_t`` in an output register
+until the decision unit takes it.
+
+Both analyzers use eight lanes and take one 8-sample segment of a row a
+cycle, so a row takes eight cycles. Per CTU the spatial analyzer issues 512
+segment beats, and the direction analyzer issues 512 beats plus the one cycle
+that loads row 0. Both analyzers build a 64x64 result over the CTU and then
+copy it to their output register. The last row of a CTU (in the direction
+analyzer, its tail pass) is held until that register is free, so a finished
+CTU always has somewhere to go and the node pipelines behind the row input
+never stall.
+
+Both analyzers reduce blocks to nodes the same way. Per-column block
+accumulators cover the current block row of eight 8x8 blocks. When a block's
+eighth row has passed, its node enters the node stage, which adds it into the
+parent accumulators (four 16x16, two 32x32, one 64x64). After the last block
+of every odd block row, a step counter feeds the four finished 16x16 nodes,
+then the two 32x32 nodes after every fourth block row, then the 64x64 node
+after the last. Two idle steps between the levels let each parent take its
+last child before it is read.
+
+Spatial analyzer
+^^^^^^^^^^^^^^^^
+
+=======  ===============================================================
+stage    work
+=======  ===============================================================
+r0       segment select, eight samples
+r1       eight squares, segment sum
+r2       segment sum of squares
+block    per-column sums and sums of squares over eight rows
+n0       node energy, parent accumulation
+c1       partial products (sum halves, threshold times square halves)
+c2       ``S_n^2`` and both threshold bounds
+c3       comparison and class
+build    class written into the 85-node result
+=======  ===============================================================
+
+The class compares ``S_n^2 * 65536 / N^2`` with ``T * Q_n``, both sides of
+the specification's test divided by ``N^2``, which is a power of two, so the
+comparison is exact and needs only a shift of 10, 8, 6 or 4 bits. The
+22-bit sum and 32-bit sum of squares are split in halves in c1 so that no
+multiplier is wider than 16 by 16 bits. Thresholds are read from the slot
+table through the tag of the CTU being built.
+
+Direction analyzer
+^^^^^^^^^^^^^^^^^^
+
+The direction analyzer keeps a window of three rows: ``dir_above_q``,
+``dir_centre_q`` and the row at the input. Row 0 loads both registers without
+a beat, so the border repeats. The gradients of row ``r`` run while row
+``r + 1`` is at the input, and after row 63 is taken a tail pass runs row 63
+again with the centre row standing in below. Columns are clamped to the CTU
+when the ten-column window of a segment is selected.
+
+=======  ===============================================================
+stage    work
+=======  ===============================================================
+r0       3 x 10 window of the segment
+r1       ``gx`` and ``gy`` of eight samples
+r2       octant fold, magnitude
+r3       boundary tests as shift-adds
+r4       one-hot mode per lane
+r5       per-mode sum of the eight lanes
+block    read-modify-write of the block histogram in ``u_block_ram``
+n0       node histogram, parent accumulation
+l1-l7    shortlist: six ranking levels over 33 bins, then the list
+build    list written into the 85-node result
+=======  ===============================================================
+
+The ranking tree merges pairs of bins with the lower bin as the left input,
+so ties go to the lower mode. Each leaf carries the run ``prev + self +
+next`` with modes 2 and 34 adjacent. Block histograms of the current block
+row live in ``u_block_ram``, one word per block column. A beat reads its
+block one cycle before its sums land, and consecutive beats are neighbouring
+columns, so a read never meets a write of the same word.
+
+======================  ======================  =========  ====================
+storage                 kind                    size       contents
+======================  ======================  =========  ====================
+``u_spatial_rows``,     ``fme_fifo`` (flops)    2 x 685    source rows, each
+``u_direction_rows``                            each       analyzer
+``spa_block_*_q``       flops                   8 x 16,    block sums, sums of
+                                                8 x 26     squares
+``spa_quad*_q``         flops                   7 x 54     parent energies
+``u_block_ram``         ``fme_ram_1r1w``        8 x 627    block histograms,
+                                                           33 bins x 19 bits
+``dir_quad*_q``         flops                   7 x 825    parent histograms,
+                                                           33 bins x 25 bits
+``dir_above_q``,        flops                   2 x 640    row window
+``dir_centre_q``
+result build, output    flops                   85 x 2,    classes and lists,
+                                                85 x 24,   twice each, and the
+                                                2249       joined result
+======================  ======================  =========  ====================
+
+Motion search
+-------------
+
+``fme_motion`` searches one CTU at a time: a coarse full search on the
+decimated reference, then a refinement around up to three predictors on the
+full-resolution reference, for each searched reference in turn. It shares
+``ENGINES`` SAD engines (four in the large build, one in the small build)
+between the two searches, which never use them in the same cycle.
+
+================================  ==========================================
+module                            role
+================================  ==========================================
+``fme_motion``                    token register, CTU sequencer, anchors,
+                                  predictors, engine sharing, result register
+``fme_motion_coarse``             column scan of the decimated window, lane
+                                  keys, running best
+``fme_motion_refine``             patch and source loads, offset sequencer
+``fme_motion_partition``          block masks, partition sums, 169 trackers
+``fme_motion_sad_engine``         four 8x8 SADs of a 16x16 pair
+``fme_motion_tie_key``            tie-break rank of a vector
+``fme_motion_mv_line``            vector line buffer and neighbour snapshot
+================================  ==========================================
+
+CTU sequence
+^^^^^^^^^^^^
+
+A token from the source fetch waits in a token register while the previous
+CTU runs. The sequencer then steps through these states.
+
+================  ========================================================
+state             work
+================  ========================================================
+snapshot          line buffer reads the above and above-right words and
+                  builds the neighbour snapshot
+colmv             waits for ``win_me_colmv_ready``, latches the co-located
+                  vectors, the centre-block vectors and the anchors
+coarse wait, run  per searched reference, starts when
+                  ``win_me_coarse_ready[r]`` is set
+refine wait, run  per searched reference, starts when its first patch is
+                  loaded
+refine store      refinement results into the result register
+finish            result register valid, line buffer write-back, then
+                  ``me_win_ctu_done`` and ``me_sf_release`` one cycle later
+================  ========================================================
+
+A CTU of a picture with no searched reference goes from colmv straight to
+finish. The second reference's coarse scan starts as soon as the first one's
+scan has issued its last column, while the first one drains through the
+engines. The coarse running best is restarted by the first candidate of each
+search, so the two never mix. Refinement loads are issued as soon as a
+reference's predictors are known (its coarse search done) and
+``win_me_fine_ready[r]`` is set, so the first patch of a reference lands
+during the previous coarse search or refinement. The second reference's load
+waits until the first reference's refinement has begun, so the patch banks
+are used in order. The anchor reaches the coarse search one cycle after its
+start, from the register written in the start cycle.
+
+The motion search stalls only on the window's ready bits, on a full result
+register (the temporal classifier has not taken the previous CTU), and on an
+empty token register. Window and source reads have fixed latency and are
+never refused.
+
+SAD engine
+^^^^^^^^^^
+
+An engine takes a 16x16 source and reference pair with a row and column mask
+and returns the SADs of its four 8x8 quarters four cycles later (operand
+register, absolute differences with 2x2 sums, 4x4 sums, 8x8 sums). Masked
+samples add nothing.
+
+Coarse search
+^^^^^^^^^^^^^
+
+The coarse search scans the displacement range column by column. A
+23-row by 16-column register of decimated samples holds the reference window
+of the current pass. Each request on ``me_win_dec_req`` returns one column
+three cycles later, which is shifted in from the right or, on odd passes,
+from the left, so passes alternate direction. Once 16 columns are held, every
+arriving column is a candidate ``dx``, and engine ``e`` compares the tile
+with rows ``e`` to ``e + 15`` of the register, that is ``dy = dy_base + e``.
+A pass covers four ``dy`` rows. At the turn to the next pass the register
+shifts up by four rows instead of fetching a column, so the 16 columns
+already held give the first candidate of the next pass. With one engine the
+four lanes of a column are launched on consecutive cycles and the scan waits
+for them. The row and column masks leave out decimated source samples
+outside the picture.
+
+Each lane's result forms a key ``{SAD, rank}``, where the rank from
+``fme_motion_tie_key`` concatenates the anchor distance, the vector length,
+``vy`` and ``vx`` (the last two offset to unsigned). One unsigned comparison
+of keys therefore applies the whole tie-break, and the result does not depend
+on the scan order. The lanes are reduced by a two-level tree and compared
+with the running best.
+
+Refinement
+^^^^^^^^^^
+
+The predictors are formed in ``fme_motion`` from the coarse best, the
+snapshot (A1, B0, B1, B2 in that order) and the centre block's co-located
+vector, clamped to the range, and counted without duplicates. The refinement
+walks steps in the order group, band, predictor. A band is 16 source rows. In
+the large build the four engines take the four 16-column stripes of a band at
+once, and in the small build the single engine takes one stripe (group) per
+step.
+
+For each step the load sequencer reads 22 reference rows (70 samples, or 22
+in the small build) from the window and 16 source rows from the source
+fetch into one of two patch banks. The compute sequencer runs the 49 offsets
+of the step, one a cycle, from the other bank. Banks alternate across steps
+and across jobs, so the next reference's first patch loads during the last
+step of the current one.
+
+``fme_motion_partition`` masks blocks outside the picture and turns each
+offset's block SADs into candidates for all 169 partitions. 16x16 types are
+formed within a stripe. 32x32 and 64x64 sums span stripes and bands, and
+their partial sums are kept per offset in ``u_partial``. An offset entry is
+read back no sooner than 49 cycles after it is written, so the RAM needs no
+forwarding. Every partition has a tracker that keeps the least ``{SAD,
+rank}`` and its vector. A partition is valid when its top-left block is
+inside the picture.
+
+Line buffer
+^^^^^^^^^^^
+
+``fme_motion_mv_line`` keeps one RAM word per CTU column with the bottom-row
+8x8 vectors of both references, and registers for the left CTU's right
+column and 64x64 vector. The snapshot reads the word above and the word
+above-right. The above-left vector comes from the previous CTU's above word,
+copied before the new read, because the left CTU's write-back has already
+replaced it in the RAM. Availability follows the CTU position, the
+in-picture size and the searched references.
+
+Sizes of the small build, where they differ, are in parentheses.
+
+=====================================  ================  =====================  =================================
+storage                                kind              size                   contents
+=====================================  ================  =====================  =================================
+``u_line``                             ``fme_ram_sp``    60 (30) x 320          bottom-row vectors per CTU column
+``u_partial``                          ``fme_ram_1r1w``  49 x 214               partial sums per offset
+``window_q``                           flops             23 x 16 x 10           coarse reference window
+``patch_q``                            flops             2 x 22 x 70 (22) x 10  refinement patches
+``source_q``                           flops             2 x 16 x 64 (16) x 10  source bands
+``tracker_q``                          flops             169 x 85               best key and vector per partition
+``result_q``                           flops             19277                  ``motion_result_t``
+``token_q``, ``tile_q``, ``colmv0_q``  flops             2601, 2560, 1344       token, tile, reference-0 field
+=====================================  ================  =====================  =================================
+
+Temporal classifier
+-------------------
+
+``fme_temporal`` holds two ``motion_result_t`` entries in flops and
+classifies them in arrival order. An entry is filled from ``me_tc_result``,
+classified in place, and offered to the decision unit with its 85 flag
+triples. The decision unit keeps its entry until the CTU's last beat is
+formed, so one entry is normally under decision while the other is being
+classified or filled.
+
+Classification is sequenced per CTU.
+
+=========  ==============================================================
+step       work
+=========  ==============================================================
+sum16      sums of the sixteen 16x16 nodes' reference-0 block vectors
+sum64      sums of the four 32x32 nodes and the 64x64 node
+run        one chunk of four blocks a cycle, nodes 0 to 84 in order
+s1         four block vectors scaled by ``M`` and the node sum
+s2         ``|M v - sum|`` per lane and component
+s3         lane sum of the chunk
+s4         node totals ``Dx``, ``Dy``, the node vector and its A1, B1 and
+           col neighbours
+s5         flags, written into the entry
+=========  ==============================================================
+
+The 64x64 node takes 16 chunks, each 32x32 node four and every smaller node
+one, 112 chunks a CTU, issued one a cycle. An 8x8 node uses one lane only,
+so its deviation is 0 and it is always homogeneous. Scaling by ``M`` is a
+left shift because ``M`` is a power of four. The limit ``thr * M^2`` is the
+threshold shifted left by 12, 8, 4 or 0 bits, and ``4 D`` is ``D`` shifted
+left by two.
+
+Neighbours inside the CTU come from the entry's own 8x8 partitions.
+Neighbours across the left or top CTU edge come from the neighbour snapshot
+in the entry and are available when ``cx`` or ``cy`` is not 0. Because only
+nodes inside the picture get flags, their A1 and B1 samples are inside the
+picture whenever the neighbouring CTU exists. The col neighbour is the
+co-located block at the node centre in raster order, available when the slot
+uses the co-located field. Flags of nodes that are not inside, and of every
+node when reference 0 is not searched, are forced to 0 in s5.
+
+The classifier never stalls once started. ``me_tc_result_ready`` is low only
+while both entries are full. Tables indexed by partition number are padded
+to 256 entries so that no index can read past their end.
+
+==================  ==========  =============  ==============================
+storage             kind        size           contents
+==================  ==========  =============  ==============================
+``tc_entry_q``      flops       2 x 19277      motion results of two CTUs
+``tc_flags_q``      flops       2 x 85 x 3     temporal flags
+node sums           flops       2 x (16 x 12   reference-0 vector sums of
+                                + 4 x 14       the 16x16, 32x32 and 64x64
+                                + 16)          nodes
+==================  ==========  =============  ==============================
+
+Decision unit
+-------------
+
+``fme_decision`` joins the classified motion stream with the analysis stream,
+decides the quadtree, and forms the CTU's 32 + 1 + leaves write beats. It
+works on one CTU at a time under a state machine.
+
+=========  =============================================================
+state      work
+=========  =============================================================
+idle       waits for both inputs, latches per-node homogeneity,
+           inside-the-picture flags, inter availability and lambda
+load       one cycle
+cost       ``fme_decision_cost``: leaf cost and shortlist mask of the 85
+           nodes, one node a cycle through seven stages
+tree       ``fme_decision_tree``: tree costs of the 21 inner nodes, node
+           20 down to 0, four stages
+emit       ``fme_decision_emit``: leaf selection, leaf count, then the
+           beats
+release    pops both inputs
+=========  =============================================================
+
+The analysis arrives through a 2-entry FIFO, and the temporal classifier's
+entry is held in place, so both inputs stay valid until the last beat has
+been formed and neither is copied. The tags of the two inputs are not
+compared in the RTL, because both streams carry CTUs in dispatch order. An
+assertion in the decision checker compares them at release.
+
+Cost pipeline
+^^^^^^^^^^^^^
+
+=======  ==============================================================
+stage    work
+=======  ==============================================================
+s1       both references' results for the node's five partitions
+s2       reference choice per unit (smaller valid SAD, reference 0 on a
+         tie), distances to the anchor
+s3       rates and summed SADs of the three partition types
+s4       ``lambda * rate`` per type
+s5       type costs
+s6       leaf cost (2Nx2N for 8x8 or homogeneous nodes, else the least
+         type, earlier type on a tie)
+s7       stored leaf cost and shortlist mask
+=======  ==============================================================
+
+The mask is empty without inter data, 2Nx2N only for 8x8, 64x64 and
+homogeneous nodes, and otherwise every type within ``Cmin + (Cmin >> 3)``.
+An 8x8 node reads partition numbers for units 1 to 4 as well, and those
+costs are ignored. Partition and node tables are padded to a power of two so
+that no read passes their end.
+
+Tree and walk
+^^^^^^^^^^^^^
+
+The tree pipeline reads the four children of a node (leaf costs for 8x8
+children, stored tree costs otherwise), adds them in two stages, and stores
+the node's tree cost and ``leaf_ok`` (leaf cost at most the children's sum).
+It drains before node 4 and before node 0 so that the 16x16 and 32x32 tree
+costs have landed before their parents read them.
+
+The walk is not sequential. A node is a leaf by rule when it is inside and
+is homogeneous, is 8x8, or is a 32x32 or 16x16 node with inter data and
+``leaf_ok``.
+A block starts a leaf when its node at some level is a leaf by rule and no
+ancestor is. This gives a 64-bit start mask in one cycle (walk state), its
+population count is the leaf count (count state), and leaves are emitted by
+repeatedly taking the lowest remaining start bit, which is z-order.
+
+Beats
+^^^^^
+
+The emitter forms 16 motion-field beats, 16 decimated-tile beats, the header
+and one beat per leaf, with ``last`` on the final record beat. A request
+register names the next beat, and the beat is formed combinationally from
+the held inputs into an ``fme_skid``, so one beat leaves a cycle while the
+record writer takes them. Motion-field beat ``i`` holds raster blocks
+``4 i`` to ``4 i + 3``. A block's vector is written only when its 8x8
+partition is valid and its reference searched, else 0.
+
+The decision unit stalls in emit on the record writer and in idle on either
+input. Cost and tree never stall. Per CTU the cost sequencer issues 85 nodes
+and the tree sequencer 21, one a cycle, each followed by its pipeline drain.
+The leaf search takes two cycles, and the emitter forms 34 to 97 beats.
+
+===================  ======================  ==========  =====================
+storage              kind                    size        contents
+===================  ======================  ==========  =====================
+``u_analysis_fifo``  ``fme_fifo`` (flops)    2 x 2249    analysis results
+``cost_leaf_q``,     flops                   85 x 32,    leaf costs, shortlist
+``cost_mask_q``                              85 x 3      masks
+``tree_cost_q``,     flops                   21 x 32,    inner tree costs and
+``tree_leaf_ok_q``                           21 x 1      leaf tests
+emit walk            flops                   64 x 4      start, level and
+                                                         remaining bits
+``u_beat_skid``      ``fme_skid`` (flops)    2 x 298     write beats
+===================  ======================  ==========  =====================
+
+Record writer
+-------------
+
+``fme_record_writer`` turns the decision unit's beat stream into write
+bursts, matches the write responses to CTUs, acknowledges each CTU to the
+job unit and sends the notify beats.
+
+=========  ==============================================================
+stage      work
+=========  ==============================================================
+input      ``fme_skid`` on ``dec_rw_beat``
+plan       burst position, length and region offset of the beat, response
+           and notify entries reserved
+address    region base from the slot table plus the offset, into the
+           2-entry AW FIFO, the beat into the 4-entry W FIFO
+manager    AW and W skids of the AXI4 manager
+=========  ==============================================================
+
+The motion field and the decimated tile are one 16-beat burst each at
+``512 k`` from their region bases. A record of ``1 + L`` beats is written at
+``2560 k`` in bursts of 16 beats with a final shorter one, and the length of
+every record burst is planned from the leaf count in the header beat, so no
+beat has to be held back. Every burst starts on a 512-byte boundary. AWID is
+the picture slot, so bursts of one slot respond in order.
+
+Each burst pushes an entry (slot, per-slot sequence number, end of CTU) into
+a 16-entry burst FIFO in AW order. A B response sets the done bit of the next
+sequence number of its slot (16 per slot), so responses of different slots
+can come back in any order without a search. The head of the burst FIFO
+retires when its done bit is set. Errors of a CTU's bursts are merged, and
+the retirement of a CTU's last record burst sends ``rw_job_ctu_done`` one
+cycle later with the merged error.
+
+A notify entry (context, POC, index) is pushed into an 8-entry FIFO with the
+CTU's first beat, and a counter of acknowledged CTUs releases the head. A
+stalled notify port therefore lets responses be counted while notify beats
+wait in order. The input stalls only when a new burst finds the burst FIFO
+full or a new CTU finds the notify FIFO full, or when the plan register
+cannot move into the AW and W FIFOs. It never stalls on write responses.
+One beat moves a cycle when the memory takes them.
+
+A notify beat is sent for every acknowledged CTU, including one whose write
+response carried an error.
+
+================  ======================  ==========  ==========================
+storage           kind                    size        contents
+================  ======================  ==========  ==========================
+``u_in_skid``     ``fme_skid`` (flops)    2 x 298     input beats
+plan register     flops                   289         beat and burst plan
+``u_aw_fifo``     ``fme_fifo`` (flops)    2 x 48      AW commands
+``u_w_fifo``      ``fme_fifo`` (flops)    4 x 257     W beats
+``u_burst_fifo``  ``fme_fifo`` (flops)    16 x 7      bursts awaiting responses
+response bits     flops                   4 x 16 x 2  done and error per slot
+``u_ctu_fifo``    ``fme_fifo`` (flops)    8 x 46      notify entries
+================  ======================  ==========  ==========================
+
+Storage
+-------
+
+Every RAM of the block is an instance of ``fme_ram_sp`` (one port) or
+``fme_ram_1r1w`` (one read and one write port). Both have a registered read
+that holds its output until the next read, and ``fme_ram_1r1w`` returns the
+old word when a read and a write meet on one address, so its users never let
+that happen or forward the new word themselves. The table counts the
+instances of the elaborated large build (8 contexts, 4 engines, 3840x2160)
+and small build (4 contexts, 1 engine, 1920x1080) as instances x depth x
+width. Flop arrays are listed with their units. The full-resolution rings
+hold more than nine tenths of the bits in both builds.
+
+=============================  ================  ===============  ===============  ==========  ==========
+storage                        wrapper           large            small            large bits  small bits
+=============================  ================  ===============  ===============  ==========  ==========
+per-QP tables (``u_table``)    ``fme_ram_sp``    48 x 156 x 8     24 x 156 x 8     59,904      29,952
+source buffer, motion copy     ``fme_ram_1r1w``  4 x 192 x 160    4 x 192 x 160    122,880     122,880
+source buffer, analysis copy   ``fme_ram_1r1w``  4 x 192 x 160    4 x 192 x 160    122,880     122,880
+full-resolution rings          ``fme_ram_sp``    16 x 6000 x 160  16 x 3000 x 160  15,360,000  7,680,000
+full-resolution write buffers  ``fme_ram_1r1w``  2 x 64 x 177     2 x 64 x 177     22,656      22,656
+decimated rings                ``fme_ram_sp``    24 x 240 x 160   24 x 120 x 160   921,600     460,800
+direction block histograms     ``fme_ram_1r1w``  1 x 8 x 627      1 x 8 x 627      5,016       5,016
+motion vector line             ``fme_ram_sp``    1 x 60 x 320     1 x 30 x 320     19,200      9,600
+refinement partial sums        ``fme_ram_1r1w``  1 x 49 x 214     1 x 49 x 214     10,486      10,486
+total                                                                              16,644,622  8,464,270
+=============================  ================  ===============  ===============  ==========  ==========
