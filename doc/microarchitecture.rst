@@ -502,9 +502,11 @@ one read pipeline of each kind, and ``ref_sel`` picks the ring.
 
 A burst with an error response gives one ``win_job_err`` pulse for its slot,
 the two clients taking turns when both report together. A slot is reported
-in ``win_job_slot_reading`` while it is in the window's queue or has a burst
-on either client between its AR handshake and its last beat. The bit is
-registered, so it follows these events by one cycle.
+in ``win_job_slot_reading`` while it is in the window's queue, or has a burst
+raised by a walker, waiting in an arbiter's request register, or on either
+client up to its last beat. A raised request is never withdrawn, so a burst
+planned before the head left its picture is still issued and counted. The bit
+is registered, so it follows these events by one cycle.
 
 Sizes of the small build, where they differ, are in parentheses.
 

@@ -30,10 +30,15 @@ for id in "${ids[@]}"; do
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
 
+  # a line that moved is followed while its text stays unique in the file
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    echo "mutant $id: line gone ($file:$line)"
-    broken=$((broken + 1))
-    continue
+    moved=$(OLD="$old" perl -ne 'print "$.\n" if $_ eq "$ENV{OLD}\n"' "$copy/$file")
+    if [ "$(echo "$moved" | grep -c .)" -ne 1 ]; then
+      echo "mutant $id: line gone ($file:$line)"
+      broken=$((broken + 1))
+      continue
+    fi
+    line=$moved
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
 

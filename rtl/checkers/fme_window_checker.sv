@@ -3,43 +3,53 @@ module fme_window_checker
   import fme_pkg::*;
   import fme_window_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           job_win_pic_valid,
-    input logic                                           job_win_pic_ready,
-    input logic          [   SLOT_W-1:0]                  job_win_pic_slot,
-    input logic          [REF_COUNT-1:0]                  win_me_coarse_ready,
-    input logic          [REF_COUNT-1:0]                  win_me_fine_ready,
-    input logic                                           win_me_colmv_ready,
-    input mv_t           [REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv,
-    input logic                                           me_win_ctu_done,
-    input logic                                           me_win_full_req_valid,
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            job_win_pic_valid,
+    input logic                                            job_win_pic_ready,
+    input logic          [    SLOT_W-1:0]                  job_win_pic_slot,
+    input logic          [ REF_COUNT-1:0]                  win_me_coarse_ready,
+    input logic          [ REF_COUNT-1:0]                  win_me_fine_ready,
+    input logic                                            win_me_colmv_ready,
+    input mv_t           [ REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv,
+    input logic                                            me_win_ctu_done,
+    input logic                                            me_win_full_req_valid,
     // requests and beats are watched a few fields at a time
     /* verilator lint_off UNUSEDSIGNAL */
-    input win_full_req_t                                  me_win_full_req,
-    input logic                                           me_win_dec_req_valid,
-    input win_dec_req_t                                   me_win_dec_req,
-    input logic                                           win_rd_full_req_valid,
-    input logic                                           win_rd_full_req_ready,
-    input rd_req_t                                        win_rd_full_req,
-    input logic                                           win_rd_full_beat_valid,
-    input rd_beat_t                                       win_rd_full_beat,
-    input logic                                           win_rd_dec_req_valid,
-    input logic                                           win_rd_dec_req_ready,
-    input rd_req_t                                        win_rd_dec_req,
-    input logic                                           win_rd_dec_beat_valid,
-    input rd_beat_t                                       win_rd_dec_beat,
+    input win_full_req_t                                   me_win_full_req,
+    input logic                                            me_win_dec_req_valid,
+    input win_dec_req_t                                    me_win_dec_req,
+    input logic                                            win_rd_full_req_valid,
+    input logic                                            win_rd_full_req_ready,
+    input rd_req_t                                         win_rd_full_req,
+    input logic                                            win_rd_full_beat_valid,
+    input rd_beat_t                                        win_rd_full_beat,
+    input logic                                            win_rd_dec_req_valid,
+    input logic                                            win_rd_dec_req_ready,
+    input rd_req_t                                         win_rd_dec_req,
+    input logic                                            win_rd_dec_beat_valid,
+    input rd_beat_t                                        win_rd_dec_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                           win_job_err_valid,
-    input logic                                           head_loaded_q,
-    input logic                                           head_at_limit,
-    input logic                                           head_colmv_use_q,
-    input seq_t                                           head_seq_q,
-    input seq_t                                           tail_seq_q,
-    input logic          [REF_COUNT-1:0]                  full_push_valid,
-    input logic          [REF_COUNT-1:0]                  full_push_room,
-    input logic          [REF_COUNT-1:0]                  dec_tile_valid,
-    input logic          [REF_COUNT-1:0]                  dec_tile_room
+    input logic                                            win_job_err_valid,
+    input logic          [SLOT_COUNT-1:0]                  win_job_slot_reading,
+    input logic                                            head_loaded_q,
+    input logic                                            head_at_limit,
+    input logic                                            head_colmv_use_q,
+    input seq_t                                            head_seq_q,
+    input seq_t                                            tail_seq_q,
+    input logic          [ REF_COUNT-1:0]                  full_push_valid,
+    input logic          [ REF_COUNT-1:0]                  full_push_room,
+    input logic          [ REF_COUNT-1:0]                  dec_tile_valid,
+    input logic          [ REF_COUNT-1:0]                  dec_tile_room,
+    input logic          [ REF_COUNT-1:0]                  full_walk_valid,
+    input logic          [   REF_COUNT:0]                  dec_walk_valid,
+    // bursts are watched for their slot only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fill_burst_t   [ REF_COUNT-1:0]                  full_walk_burst,
+    input fill_burst_t   [   REF_COUNT:0]                  dec_walk_burst,
+    input fill_burst_t                                     full_fire_burst,
+    input fill_burst_t                                     dec_fire_burst
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // bursts of this unit, the most that the buffer credits allow on each client
@@ -62,6 +72,75 @@ module fme_window_checker
     for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
       for (int block = 0; block < BLOCK_COUNT; block++) begin
         colmv_any_valid |= win_me_colmv[ref_index][block].valid;
+      end
+    end
+  end
+
+  // slots of issued bursts in request order, until the last beat returns
+  localparam int ISSUED_DEPTH = 16;
+  localparam int ISSUED_W = $clog2(ISSUED_DEPTH);
+
+  logic [ISSUED_DEPTH-1:0][SLOT_W-1:0] full_issued_slot_q;
+  logic [ISSUED_DEPTH-1:0][SLOT_W-1:0] dec_issued_slot_q;
+  logic [ISSUED_W-1:0] full_issued_read_q;
+  logic [ISSUED_W-1:0] full_issued_write_q;
+  logic [ISSUED_W-1:0] dec_issued_read_q;
+  logic [ISSUED_W-1:0] dec_issued_write_q;
+  logic [SLOT_COUNT-1:0] slot_burst_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_issued_slot_q  <= '0;
+      dec_issued_slot_q   <= '0;
+      full_issued_read_q  <= '0;
+      full_issued_write_q <= '0;
+      dec_issued_read_q   <= '0;
+      dec_issued_write_q  <= '0;
+    end else begin
+      if (full_fire) begin
+        full_issued_slot_q[full_issued_write_q] <= full_fire_burst.slot;
+        full_issued_write_q <= full_issued_write_q + 1'b1;
+      end
+      if (win_rd_full_beat_valid && win_rd_full_beat.last) begin
+        full_issued_read_q <= full_issued_read_q + 1'b1;
+      end
+      if (dec_fire) begin
+        dec_issued_slot_q[dec_issued_write_q] <= dec_fire_burst.slot;
+        dec_issued_write_q <= dec_issued_write_q + 1'b1;
+      end
+      if (win_rd_dec_beat_valid && win_rd_dec_beat.last) begin
+        dec_issued_read_q <= dec_issued_read_q + 1'b1;
+      end
+    end
+  end
+
+  // slots with a burst raised by a walker, in a request register or not fully returned
+  always_comb begin
+    slot_burst_held = '0;
+    for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+      if (full_walk_valid[ref_index]) begin
+        slot_burst_held[full_walk_burst[ref_index].slot] = 1'b1;
+      end
+    end
+    for (int client = 0; client <= REF_COUNT; client++) begin
+      if (dec_walk_valid[client]) begin
+        slot_burst_held[dec_walk_burst[client].slot] = 1'b1;
+      end
+    end
+    if (win_rd_full_req_valid) begin
+      slot_burst_held[full_fire_burst.slot] = 1'b1;
+    end
+    if (win_rd_dec_req_valid) begin
+      slot_burst_held[dec_fire_burst.slot] = 1'b1;
+    end
+    for (int index = 0; index < ISSUED_DEPTH; index++) begin
+      if (ISSUED_W'(ISSUED_W'(index) - full_issued_read_q) <
+          ISSUED_W'(full_issued_write_q - full_issued_read_q)) begin
+        slot_burst_held[full_issued_slot_q[index]] = 1'b1;
+      end
+      if (ISSUED_W'(ISSUED_W'(index) - dec_issued_read_q) <
+          ISSUED_W'(dec_issued_write_q - dec_issued_read_q)) begin
+        slot_burst_held[dec_issued_slot_q[index]] = 1'b1;
       end
     end
   end
@@ -218,6 +297,15 @@ module fme_window_checker
   ))
   else $error("window: co-located field changed before the CTU was done");
 
+  // the job unit may release a slot once this level is low
+  window_slot_reading_held_a :
+  assert property ((slot_burst_held & ~win_job_slot_reading) == '0)
+  else
+    $error(
+        "window: slots %b hold a burst but are not reported reading",
+        slot_burst_held & ~win_job_slot_reading
+    );
+
   window_err_known_a :
   assert property (!$isunknown(win_job_err_valid))
   else $error("window: unknown error pulse");
@@ -258,6 +346,7 @@ bind fme_window fme_window_checker u_fme_window_checker (
     .win_rd_dec_beat_valid(win_rd_dec_beat_valid),
     .win_rd_dec_beat(win_rd_dec_beat),
     .win_job_err_valid(win_job_err_valid),
+    .win_job_slot_reading(win_job_slot_reading),
     .head_loaded_q(head_loaded_q),
     .head_at_limit(head_at_limit),
     .head_colmv_use_q(head_colmv_use_q),
@@ -266,6 +355,12 @@ bind fme_window fme_window_checker u_fme_window_checker (
     .full_push_valid(full_push_valid),
     .full_push_room(full_push_room),
     .dec_tile_valid(dec_tile_valid),
-    .dec_tile_room(dec_tile_room)
+    .dec_tile_room(dec_tile_room),
+    .full_walk_valid(full_walk_valid),
+    .dec_walk_valid(dec_walk_valid),
+    .full_walk_burst(full_walk_burst),
+    .dec_walk_burst(dec_walk_burst),
+    .full_fire_burst(full_fire_burst),
+    .dec_fire_burst(dec_fire_burst)
 );
 `endif

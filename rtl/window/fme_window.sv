@@ -531,7 +531,7 @@ module fme_window
   assign win_job_err_valid = err_valid_q;
   assign win_job_err_slot  = err_slot_q;
 
-  // slots with fills still queued or bursts in flight
+  // slots with fills queued, bursts raised or bursts in flight
   logic [SLOT_COUNT-1:0][INFLIGHT_W-1:0] full_inflight_q;
   logic [SLOT_COUNT-1:0][INFLIGHT_W-1:0] dec_inflight_q;
   logic [SLOT_COUNT-1:0] slot_queued;
@@ -566,15 +566,37 @@ module fme_window
     end
   end
 
+  // A raised request is never withdrawn, so it is issued even after the head has left its
+  // picture. Its slot is held from the raise on, because the slot may leave the queue first.
+  logic [SLOT_COUNT-1:0] slot_held;
+
+  always_comb begin
+    slot_held = '0;
+    for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+      if (full_walk_valid[ref_index]) begin
+        slot_held[full_walk_burst[ref_index].slot] = 1'b1;
+      end
+    end
+    for (int client = 0; client < DEC_CLIENTS; client++) begin
+      if (dec_walk_valid[client]) begin
+        slot_held[dec_walk_burst[client].slot] = 1'b1;
+      end
+    end
+    if (win_rd_full_req_valid) begin
+      slot_held[full_fire_burst.slot] = 1'b1;
+    end
+    if (win_rd_dec_req_valid) begin
+      slot_held[dec_fire_burst.slot] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_reading_q <= '0;
     end else begin
       for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-        slot_reading_q[slot] <= slot_queued[slot] || (full_inflight_q[slot] != '0) ||
-            (dec_inflight_q[slot] != '0) ||
-            (full_fire && (full_fire_burst.slot == SLOT_W'(slot))) ||
-            (dec_fire && (dec_fire_burst.slot == SLOT_W'(slot)));
+        slot_reading_q[slot] <= slot_queued[slot] || slot_held[slot] ||
+            (full_inflight_q[slot] != '0) || (dec_inflight_q[slot] != '0);
       end
     end
   end

@@ -19,6 +19,7 @@ SLANG     ?= slang
 # runs: name, seed, then plusargs and parameters
 # mixed: eight pictures of five sizes, back to back, with a dependency, an abort and a
 # picture without references. wide: two 640x328 pictures at the motion search's pace.
+# held: read requests refused for a long spell while the head leaves a cut-short picture.
 RUNS := \
   mixed_small:1:+ctu_cycles=200 \
   mixed_random_latency:2:+ctu_cycles=300+latency_min=20+latency_max=400+ready_percent=40 \
@@ -26,7 +27,9 @@ RUNS := \
   mixed_dependency:4:+ctu_cycles=200+ack_delay=5000 \
   mixed_large:5:+ctu_cycles=200-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
   wide_steady:6:+ctu_cycles=2400+scenario=wide+steady_limit=2 \
-  wide_steady_large:7:+ctu_cycles=2400+scenario=wide+steady_limit=2-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
+  wide_steady_large:7:+ctu_cycles=2400+scenario=wide+steady_limit=2-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
+  held_request:8:+ctu_cycles=300+scenario=held+hold_cycles=3000 \
+  held_request_large:9:+ctu_cycles=300+scenario=held+hold_cycles=3000-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
 
 run_name = $(word 1,$(subst :, ,$(1)))
 run_seed = $(word 2,$(subst :, ,$(1)))

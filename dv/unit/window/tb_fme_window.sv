@@ -117,6 +117,9 @@ module tb_fme_window #(
   int ack_delay = 300;
   int err_bursts = 0;
   int err_pulses = 0;
+  int hold_picture = -1;
+  int hold_cycles = 0;
+  bit ready_hold = 1'b0;
 
   // reference content, the decimated planes share the luma plane numbers
   logic [9:0] luma[LUMA_PLANES][PLANE_H][PLANE_W];
@@ -133,6 +136,7 @@ module tb_fme_window #(
   int pic_acked[PICTURES];
   bit pic_ended[PICTURES];
   int pic_wait[PICTURES];
+  bit pic_left[PICTURES];
 
   function automatic int cols_of(int width);
     return (width + 63) / 64;
@@ -261,7 +265,7 @@ module tb_fme_window #(
           outstanding++;
           if (outstanding > outstanding_peak) outstanding_peak = outstanding;
         end
-        rd_req_ready[client]  <= ($urandom_range(0, 99) < ready_percent);
+        rd_req_ready[client]  <= ($urandom_range(0, 99) < ready_percent) && !ready_hold;
         rd_beat_valid[client] <= 1'b0;
         if (pending[client].size() != 0 && pending[client][0].due <= cycle && $urandom_range(
                 0, 3
@@ -283,6 +287,88 @@ module tb_fme_window #(
           end else begin
             beat_count[client]++;
           end
+        end
+      end
+    end
+  end
+
+  // The picture of a burst is known from its address when exactly one dispatched picture
+  // reads that range. Such a burst must keep its slot reading from the request until the
+  // last beat is returned.
+  function automatic int burst_owner(int client, longint addr);
+    int owner = -1;
+    int owners = 0;
+    for (int p = 0; p < picture_count; p++) begin
+      bit hit = 1'b0;
+      longint base;
+      if (!pic_dispatched[p]) continue;
+      for (int r = 0; r < 2; r++) begin
+        int plane = pictures[p].luma_plane[r];
+        if (!pictures[p].ref_use[r]) continue;
+        if (client == 0) begin
+          base = luma_addr(plane);
+          if (addr >= base && addr < base + 64'h100_0000) hit = 1'b1;
+        end else begin
+          base = dec_addr(plane);
+          if (addr >= base && addr < base + 64'h10_0000) hit = 1'b1;
+        end
+      end
+      base = field_addr(pictures[p].field);
+      if (client == 1 && pictures[p].colmv_use && addr >= base && addr < base + 64'h10_0000) begin
+        hit = 1'b1;
+      end
+      if (hit) begin
+        owner = p;
+        owners++;
+      end
+    end
+    return (owners == 1) ? owner : -1;
+  endfunction
+
+  int owner_pending[CLIENTS][$];
+  int owned_bursts = 0;
+  int late_bursts = 0;
+  int reading_errors = 0;
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_owner
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (rd_req_valid[client] && rd_req_ready[client]) begin
+          int owner;
+          owner = burst_owner(client, longint'(rd_req[client].addr));
+          owner_pending[client].push_back(owner);
+          if (owner >= 0) begin
+            owned_bursts++;
+            if (pic_left[owner]) late_bursts++;
+          end
+        end
+        if (rd_beat_valid[client] && rd_beat[client].last) begin
+          void'(owner_pending[client].pop_front());
+        end
+      end
+    end
+  end
+
+  task automatic check_owner(int client, int owner, string where);
+    if (owner < 0) return;
+    if (!pic_ended[owner] && win_job_slot_reading[pic_slot[owner]]) return;
+    reading_errors++;
+    if (reading_errors <= 10) begin
+      $error("client %0d: burst of picture %0d %s while slot %0d reads %b, picture %s", client,
+             owner, where, pic_slot[owner], win_job_slot_reading[pic_slot[owner]],
+             pic_ended[owner] ? "ended" : "open");
+    end
+    error_count++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int client = 0; client < CLIENTS; client++) begin
+        if (rd_req_valid[client]) begin
+          check_owner(client, burst_owner(client, longint'(rd_req[client].addr)), "requested");
+        end
+        for (int index = 0; index < owner_pending[client].size(); index++) begin
+          check_owner(client, owner_pending[client][index], "in flight");
         end
       end
     end
@@ -507,6 +593,11 @@ module tb_fme_window #(
       end
     end
     pic_wait[p] += waited;
+    if (p == hold_picture && index == last_ctu(p)) begin
+      fork
+        hold_ready();
+      join_none
+    end
     if (!win_job_slot_reading[pic_slot[p]]) begin
       $error("picture %0d CTU %0d: slot %0d not reading while the picture is in the window", p,
              index, pic_slot[p]);
@@ -574,6 +665,18 @@ module tb_fme_window #(
     join_none
   endtask
 
+  function automatic int last_ctu(int p);
+    int count = cols_of(pictures[p].width) * ((pictures[p].height + 63) / 64);
+    return ((pictures[p].limit_at >= 0) ? pictures[p].limit_to : count) - 1;
+  endfunction
+
+  // the manager takes no read request for a while, across the head leaving the picture
+  task automatic hold_ready();
+    ready_hold = 1'b1;
+    repeat (hold_cycles) @(negedge clk);
+    ready_hold = 1'b0;
+  endtask
+
   task automatic search_picture(int p);
     int count = cols_of(pictures[p].width) * ((pictures[p].height + 63) / 64);
     @(negedge clk);
@@ -586,6 +689,7 @@ module tb_fme_window #(
       if (index >= int'(job_slot_state[pic_slot[p]].ctu_limit)) break;
       search_ctu(p, index);
     end
+    pic_left[p] = 1'b1;
     fork
       retire(p);
     join_none
@@ -619,6 +723,7 @@ module tb_fme_window #(
     void'($value$plusargs("err_percent=%d", err_percent));
     void'($value$plusargs("steady_limit=%d", steady_limit));
     void'($value$plusargs("ack_delay=%d", ack_delay));
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
     $display(
         "window testbench: %0d by %0d build, scenario %s, %0d cycles a CTU, latency %0d to %0d, acknowledgements after %0d",
         MAX_WIDTH, MAX_HEIGHT, scenario, ctu_cycles, latency_min, latency_max, ack_delay);
@@ -640,7 +745,30 @@ module tb_fme_window #(
     end
     picture_count = 0;
 
-    if (scenario == "wide") begin
+    if (scenario == "held") begin
+      // The first picture is cut short in its third CTU row while its rows further down are
+      // being filled. The request ready is held low from its last CTU. Every picture reads
+      // planes of its own, so each burst has one owner, and the fifth reuses the first slot.
+      fill_plane(3, 640, 328);
+      fill_plane(4, 640, 328);
+      fill_plane(0, 192, 128);
+      fill_plane(1, 192, 128);
+      fill_plane(5, 192, 128);
+      fill_plane(8, 192, 128);
+      fill_plane(2, 256, 120);
+      fill_plane(6, 256, 120);
+      fill_plane(7, 64, 64);
+      fill_field(0, 12);
+      fill_field(1, 60);
+      fill_field(2, 6);
+      fill_field(3, 8);
+      add_picture(640, 328, 2'b11, 1'b1, 3, 4, 1, -1, 25, 25);
+      add_picture(192, 128, 2'b11, 1'b1, 0, 1, 0);
+      add_picture(192, 128, 2'b11, 1'b1, 5, 8, 2);
+      add_picture(256, 120, 2'b11, 1'b1, 2, 6, 3);
+      add_picture(64, 64, 2'b11, 1'b0, 7, 7, 0);
+      hold_picture = 0;
+    end else if (scenario == "wide") begin
       fill_plane(0, 640, 328);
       fill_plane(1, 640, 328);
       fill_field(0, 60);
@@ -701,6 +829,12 @@ module tb_fme_window #(
     $display("reads checked: %0d full rows, %0d decimated columns, peak %0d bursts outstanding",
              full_reads, dec_reads, outstanding_peak);
     $display("error bursts: %0d injected, %0d reported", err_bursts, err_pulses);
+    $display("bursts with one owner: %0d, %0d of them issued after the head left the picture",
+             owned_bursts, late_bursts);
+    if (hold_picture >= 0 && late_bursts == 0) begin
+      $error("no burst was held past the head leaving picture %0d", hold_picture);
+      error_count++;
+    end
     if (err_pulses != err_bursts) begin
       $error("error pulses %0d differ from error bursts %0d", err_pulses, err_bursts);
       error_count++;
