@@ -41,6 +41,8 @@ help:
 	@echo "make lint   Verilator -Wall and slang on each build"
 	@echo "make elab   synthesis lint (chip rules, no latches) on each build"
 	@echo "make test   the testbenches in dv/"
+	@echo "make formal   SymbiYosys proofs in formal/"
+	@echo "make coverage line and branch coverage of rtl/"
 	@echo "make clean  removes $(BUILD_DIR)/"
 	@echo "Builds: FILELISTS='$(FILELISTS)' TOPS='$(TOPS)'"
 
@@ -118,3 +120,37 @@ synth-unit:
 	@echo "$(TOP):"
 	@$(call SYN_SUMMARY,$(unit_dir)/synth.log)
 	@grep -E '^(Startpoint|Endpoint)|slack|^worst' $(unit_dir)/path.log
+
+# formal proofs, one line a proof
+# Every task of every .sby in formal/ runs. Only PASS counts, so a failed, undecided or
+# timed-out proof fails the target. TMPDIR is kept short because abc hangs on a long one.
+SBY           ?= sby
+FORMAL_JOBS   ?= $(wildcard formal/*.sby)
+FORMAL_LIMIT  ?= 600
+formal_tasks   = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^\#/d;/^ *$$/d;p}' $(1))
+
+.PHONY: formal coverage
+
+formal: | $(BUILD_DIR)/formal
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no .sby files in formal/"; exit 1; }
+	@passed=0; failed=0; \
+	$(foreach job,$(FORMAL_JOBS),$(foreach task,$(or $(call formal_tasks,$(job)),-), \
+	  name=$(basename $(notdir $(job)))$(if $(filter-out -,$(task)),_$(task)); \
+	  dir=$(BUILD_DIR)/formal/$$name; start=$$SECONDS; \
+	  TMPDIR=/tmp timeout $(FORMAL_LIMIT) $(SBY) -f -d $$dir $(job) $(filter-out -,$(task)) \
+	    > $(BUILD_DIR)/formal/$$name.log 2>&1 || true; \
+	  status=$$( (head -n 1 $$dir/status 2>/dev/null || true) | cut -d " " -f 1); \
+	  if [ "$$status" = PASS ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); status="FAIL ($${status:-no status}, log $(BUILD_DIR)/formal/$$name.log)"; fi; \
+	  echo "formal: $$name $$status $$((SECONDS - start)) s";)) \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# line and branch coverage of rtl/ from Verilator's counters
+# Figures under the target are reported but do not fail the target. A step that does
+# not build, run or pass does.
+coverage:
+	dv/scripts/coverage.sh $(BUILD_DIR)/coverage
+
+$(BUILD_DIR)/formal:
+	mkdir -p $@

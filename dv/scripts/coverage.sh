@@ -142,7 +142,9 @@ else
   note "FAIL generate $case_name, see $out/generate.log"
   failed=1
 fi
-build top tb_fme -f rtl/fme_large.f -f rtl/checkers/fme_checkers.f -f dv/tb/tb.f
+# The memory model's tasks read testbench variables, which Verilator refuses as IMPURE
+# unless that check is turned off.
+build top tb_fme -f rtl/fme_large.f -f rtl/checkers/fme_checkers.f -f dv/tb/tb.f -Wno-IMPURE
 run top "$case_name" tb_fme '^[1-9][0-9]* passed, 0 failed$' +case="$out/cases/$case_name" +seed=1
 
 # merge and report

@@ -33,11 +33,13 @@ def unit_of(path):
 
 def span(point):
     text = point.get("S", "")
-    first = int(point["l"])
-    if "-" in text:
-        low, high = text.split("-", 1)
-        return range(int(low), int(high) + 1)
-    return range(first, first + 1)
+    if not text:
+        return [int(point["l"])]
+    numbers = []
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        numbers.extend(range(int(low), int(high or low) + 1))
+    return numbers
 
 
 def percent(hit, total):
@@ -61,12 +63,13 @@ def main():
                 continue
             count = int(match.group(2))
             kind = point.get("t", "")
+            if kind not in ("line", "branch"):
+                continue
             if kind == "branch":
                 key = (path, point["l"], point.get("n", ""), point.get("o", ""))
                 branches[key] = max(branches[key], count)
-            elif kind == "line":
-                for number in span(point):
-                    lines[(path, number)] = max(lines[(path, number)], count)
+            for number in span(point):
+                lines[(path, number)] = max(lines[(path, number)], count)
 
     totals = defaultdict(lambda: [0, 0, 0, 0])
     for (path, _), count in lines.items():
@@ -100,9 +103,23 @@ def main():
     print()
 
     if unmeasured:
-        print("files without coverage points (no testbench builds them):")
+        print("files without coverage points (built by no testbench, or without procedural code):")
         for path in unmeasured:
             print(f"  {path}")
+        print()
+
+    missed = sorted({(path, int(line), arm) for (path, line, _, arm), count in branches.items()
+                     if count == 0})
+    missed_lines = defaultdict(list)
+    for (path, number), count in sorted(lines.items()):
+        if count == 0:
+            missed_lines[path].append(number)
+    if missed or missed_lines:
+        print("not covered:")
+        for path in sorted(missed_lines):
+            print(f"  {path} lines {', '.join(str(number) for number in missed_lines[path])}")
+        for path, line, arm in missed:
+            print(f"  {path}:{line} branch {arm}")
         print()
 
     print("steps:")

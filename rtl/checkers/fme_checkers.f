@@ -18,3 +18,4 @@ rtl/checkers/fme_common_binds.sv
 rtl/checkers/fme_datapath_binds.sv
 rtl/checkers/fme_job_binds.sv
 rtl/checkers/fme_motion_binds.sv
+rtl/checkers/fme_formal_twins.sv

@@ -1,0 +1,94 @@
+Code coverage
+=============
+
+Line and branch coverage of the RTL is measured with Verilator's own counters,
+because the simulator's compiled mode writes coverage files without counts.
+``make coverage`` builds every testbench with ``--coverage-line`` and
+``--coverage-user``, runs it, merges the counts with ``verilator_coverage`` and
+writes the figures to ``build/coverage/report.txt``. The target is 90% of
+lines and 90% of branches over ``rtl/``.
+
+What is measured
+----------------
+
+Only files under ``rtl/`` are counted. The checkers in ``rtl/checkers/`` and
+everything in ``dv/`` are left out. A point is identified by its file, line,
+column and arm, and it counts as covered when any instance of the module ran
+it, so a parameterized module such as ``fme_fifo`` is counted once.
+
+========  ==================================================================
+measure   definition
+========  ==================================================================
+line      a source line inside a procedural block, covered when a statement
+          block or branch arm that spans it ran at least once
+branch    one arm of an ``if`` or ``case`` item, or one side of a
+          conditional operator, covered when it was taken at least once
+========  ==================================================================
+
+Verilator places no line point on a continuous assignment, so such a line
+counts only through the conditional operators it contains.
+
+Figures are given for each folder of ``rtl/`` and in total, followed by the
+lines and branch arms that were never reached. A file of ``rtl/`` without points
+is listed by name in the report, because it is not measured at all. That is
+the case for a file that no testbench builds, and for the tops, which hold
+only instances and continuous assignments.
+
+Testbenches
+-----------
+
+Each testbench is built from its own file list and top, as its makefile gives
+them. Lists that name a checker file twice are flattened with every file kept
+once, because Verilator stops on a second copy of a bind. The top-level
+testbench is built with Verilator's ``IMPURE`` check turned off, because the
+tasks of its memory model read testbench variables.
+
+===========  ==========================  ==================================
+testbench    top                         runs
+===========  ==========================  ==================================
+regs         ``tb_regs``                 seed 5
+analysis     ``fme_analysis_tb``         seeds 1 and 2
+datapath     ``tb_fme_axi_manager``,     seeds 1 and 2 each
+             ``tb_fme_source_fetch``,
+             ``tb_fme_record_writer``
+decision     ``fme_decision_tb``         seeds 1 and 2, 12 pictures each
+motion       ``tb_fme_motion``           4 engines
+window       ``tb_fme_window``           mixed_small, mixed_errors and
+                                         mixed_dependency
+top level    ``tb_fme``                  large build, case quick_testsrc
+===========  ==========================  ==================================
+
+A run counts only when it exits with status 0 and prints its testbench's own
+pass line. The motion and window testbenches are skipped when their folders
+are absent, and the report lists every step that ran.
+
+Results
+-------
+
+``make coverage`` measured the figures below on both the unit testbenches and
+the top-level case. Every folder meets the target.
+
+==========  =========  ========
+unit        lines %    branch %
+==========  =========  ========
+analysis    98.9       100.0
+axi         100.0      100.0
+common      100.0      100.0
+decision    99.2       99.4
+job         100.0      99.6
+motion      97.6       94.3
+source      100.0      100.0
+window      97.7       98.6
+writer      100.0      100.0
+total       98.7       98.4
+==========  =========  ========
+
+The target passes or misses on the figures alone. A figure below 90% is
+printed in the report but does not fail ``make coverage``. A build, run or
+merge that fails does, and so does a run without its pass line.
+
+Exclusions
+----------
+
+No line or branch is excluded. Unreachable ``default`` arms and defensive
+branches are counted as they stand, so they lower the figures.
