@@ -19,7 +19,7 @@ ALL_CASES         := $(sort $(basename $(notdir $(wildcard tests/cases/*.json)))
 LONG_CASES        ?= pan_hd
 CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_skip address_4g geometry_change \
                      multi_context retune_queued read_error_dependent abort_queued doorbell_timing \
-                     tall_1080 ref1_only unused_ref1 diagonal_ties crafted_colmv
+                     tall_1080 ref1_only unused_ref1 diagonal_ties crafted_colmv many_pictures
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES),$(ALL_CASES))
 POPPY_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -90,7 +90,7 @@ perf-steps:
 	    +max_cycles_per_ctu=$(PERF_CYCLES_$(build));) true
 
 # the top-level test a drawn mutant runs against, one build
-MUTANT_CASES ?= quick_testsrc edge_partial multi_context abort_queued
+MUTANT_CASES ?= quick_testsrc edge_partial multi_context abort_queued many_pictures
 mutant-top: clean-results
 	@cd $(ROOT) && $(foreach case,$(MUTANT_CASES),$(call gen_step,$(case));) true
 	@cd $(ROOT) && $(call verilate_step,large)
