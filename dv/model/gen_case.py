@@ -21,7 +21,7 @@ DEFAULTS = {
     "first_flags": False, "check_ctus": None, "seed": 1, "chain": False, "flags_mask": 7,
     "crafted_colmv": False, "qp_rows": {}, "malformed": [], "supply_all": False,
     "doorbell": "together", "commit": True, "replaced": False, "abort": False, "expect": None,
-    "read_error": None,
+    "read_error": None, "hold_completions": 0,
 }
 
 CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps",
@@ -277,6 +277,9 @@ def context_program(fields, phases, layout, rng, scratch):
         last_phase = number + 1 == len(phases)
         if doorbell != "after_completion" and (phase["abort"] or last_phase or
                                                (fields.get("wait_between_phases", True) and not phase["replaced"])):
+            # the host leaves the completion queue alone for a while, so it fills
+            if phase["hold_completions"]:
+                program.append(f"idle {phase['hold_completions']}")
             program.extend(("wait", ctx, p["poc"]) for p in pictures if not p.get("waited"))
             for p in pictures:
                 p["waited"] = True
