@@ -51,6 +51,8 @@ bind fme_job fme_job_checker u_fme_job_checker (
     .cpl_in_ready          (cpl_in_ready),
     .sf_queue_in_ready     (u_dispatch.sf_fifo_in_ready),
     .win_queue_in_ready    (u_dispatch.win_fifo_in_ready),
-    .tag_in_ready          (u_fetch.tag_in_ready)
+    .tag_in_ready          (u_fetch.tag_in_ready),
+    .cpl_credit            (cpl_credit_q),
+    .cpl_count             (job_reg_cpl_count)
 );
 `endif

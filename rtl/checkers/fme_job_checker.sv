@@ -32,7 +32,10 @@ module fme_job_checker
     input logic              cpl_in_ready,
     input logic              sf_queue_in_ready,
     input logic              win_queue_in_ready,
-    input logic              tag_in_ready
+    input logic              tag_in_ready,
+
+    input logic [fme_job_pkg::COMPLETION_COUNT_W-1:0] cpl_credit,
+    input logic [fme_job_pkg::COMPLETION_COUNT_W-1:0] cpl_count
 );
 
   int checker_beats_due_q;
@@ -170,6 +173,11 @@ module fme_job_checker
                   job_slot_state[0].ctu_limit < checker_limit_q[0]);
 
   // verilator lint_on SYNCASYNCNET
+
+  // completion entries: credits and queued entries never exceed the queue
+  job_cpl_credit_bound_a :
+  assert property (32'(cpl_credit) + 32'(cpl_count) <= fme_job_pkg::COMPLETION_DEPTH)
+  else $error("job: completion credits and queued entries exceed the queue depth");
 
 endmodule
 `endif
