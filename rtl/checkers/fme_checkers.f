@@ -14,6 +14,7 @@ rtl/checkers/fme_source_fetch_checker.sv
 rtl/checkers/fme_spatial_checker.sv
 rtl/checkers/fme_temporal_checker.sv
 rtl/checkers/fme_window_checker.sv
+rtl/checkers/fme_window_walker_checker.sv
 rtl/checkers/fme_common_binds.sv
 rtl/checkers/fme_datapath_binds.sv
 rtl/checkers/fme_job_binds.sv

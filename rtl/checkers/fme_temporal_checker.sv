@@ -10,7 +10,9 @@ module fme_temporal_checker
     input motion_result_t me_tc_result,
     input logic           tc_dec_result_valid,
     input logic           tc_dec_result_ready,
-    input classified_t    tc_dec_result
+    input classified_t    tc_dec_result,
+    input logic           tc_valid_s3,
+    input logic           tc_valid_s4
 );
 
   logic              checker_in_fire;
@@ -92,6 +94,11 @@ module fme_temporal_checker
 
   // verilator lint_on SYNCASYNCNET
 
+  // the last classify stage only follows the one before it
+  temporal_stage_follows_a :
+  assert property (tc_valid_s4 |-> $past(tc_valid_s3))
+  else $error("temporal: last stage valid without the stage before it");
+
 endmodule
 
 bind fme_temporal fme_temporal_checker u_fme_temporal_checker (
@@ -102,6 +109,8 @@ bind fme_temporal fme_temporal_checker u_fme_temporal_checker (
     .me_tc_result(me_tc_result),
     .tc_dec_result_valid(tc_dec_result_valid),
     .tc_dec_result_ready(tc_dec_result_ready),
-    .tc_dec_result(tc_dec_result)
+    .tc_dec_result(tc_dec_result),
+    .tc_valid_s3(tc_valid_s3_q),
+    .tc_valid_s4(tc_valid_s4_q)
 );
 `endif

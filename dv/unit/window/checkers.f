@@ -4,3 +4,4 @@ rtl/checkers/fme_ram_sp_checker.sv
 rtl/checkers/fme_ram_1r1w_checker.sv
 rtl/checkers/fme_common_binds.sv
 rtl/checkers/fme_window_checker.sv
+rtl/checkers/fme_window_walker_checker.sv
