@@ -6,6 +6,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
+# usage: draw.sh [COUNT [SEED [control|data]]]
 count=${1:-30}
 seed=${2:-frostburg}
 
@@ -27,7 +28,7 @@ git ls-files 'rtl/*.sv' | grep -v -e '^rtl/checkers/' -e 'fme_pkg.sv' -e 'fme_to
   done >"$candidates"
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
-next_id=$(($(wc -l <"$table")))
+next_id=$(awk -F'\t' 'NR > 1 && $1 > max { max = $1 } END { print max + 1 }' "$table")
 
 draw_class() {
   local class=$1 want=$2 pattern_flag=$3
@@ -69,6 +70,13 @@ test_of() {
   esac
 }
 
-draw_class control $((count / 2)) control
-draw_class data $((count - count / 2)) data
+only=${3:-}
+case "$only" in
+  control) draw_class control "$count" control ;;
+  data) draw_class data "$count" data ;;
+  *)
+    draw_class control $((count / 2)) control
+    draw_class data $((count - count / 2)) data
+    ;;
+esac
 echo "mutants: $(($(wc -l <"$table") - 1)) rows in $table"
