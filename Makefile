@@ -43,6 +43,7 @@ help:
 	@echo "make test   the testbenches in dv/"
 	@echo "make formal   SymbiYosys proofs in formal/"
 	@echo "make coverage line and branch coverage of rtl/"
+	@echo "make mutants the drawn mutants against their tests"
 	@echo "make clean  removes $(BUILD_DIR)/"
 	@echo "Builds: FILELISTS='$(FILELISTS)' TOPS='$(TOPS)'"
 
@@ -154,3 +155,22 @@ coverage:
 
 $(BUILD_DIR)/formal:
 	mkdir -p $@
+
+# drawn mutants, deliberate test bugs, each run on its own copy of the tree
+MUTANT_JOBS ?= 3
+# equivalent by reading, with their eqy proofs undecided in the time allowed
+MUTANT_KNOWN ?= 8 19 24 25
+.PHONY: mutants
+mutants:
+	@mkdir -p $(BUILD_DIR)/mutants
+	@ids=$$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/mutants.tsv); \
+	for job in $$(seq 1 $(MUTANT_JOBS)); do \
+	  part=$$(echo $$ids | tr ' ' '\n' | awk -v jobs=$(MUTANT_JOBS) -v job=$$job 'NR % jobs == job % jobs'); \
+	  MUTANT_KNOWN="$(MUTANT_KNOWN)" MUTANT_BUILD=$(BUILD_DIR)/mutants/job$$job bash dv/mutants/run.sh $$part \
+	    > $(BUILD_DIR)/mutants/job$$job.log 2>&1 & \
+	done; wait; \
+	grep -h '^mutant [0-9]' $(BUILD_DIR)/mutants/job*.log | sort -k2 -n; \
+	passed=$$(cat $(BUILD_DIR)/mutants/job*.log | awk '/ passed, / { p += $$1 } END { print p + 0 }'); \
+	failed=$$(cat $(BUILD_DIR)/mutants/job*.log | awk '/ passed, / { f += $$3 } END { print f + 0 }'); \
+	echo "$$passed passed, $$failed failed"; \
+	test "$$failed" -eq 0

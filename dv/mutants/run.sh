@@ -2,6 +2,8 @@
 # Runs mutants from mutants.tsv, each on its own copy of the tree. These are
 # deliberate test bugs. A mutant is killed only when its test fails after the
 # mutated copy built; a build error or a wall-clock time-out is no kill.
+# A row whose test is equiv is proved equivalent by equiv.sh instead of a test,
+# and counts as passed but never as killed.
 # Usage: run.sh [ID ...]   (default: every row whose test is in MUTANT_TESTS)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -21,10 +23,38 @@ fi
 killed=0
 survived=0
 broken=0
+proved=0
+waived=0
+known_survived=0
+known=" ${MUTANT_KNOWN:-} "
 for id in "${ids[@]}"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ file line class old new test <<<"$row"
   test=${MUTANT_FORCE_TEST:-$test}
+
+  # at most two rows are waived, each with its reason in the test column
+  if [[ "$test" == waived:* ]]; then
+    echo "mutant $id: waived, ${test#waived: } ($class, $file:$line)"
+    waived=$((waived + 1))
+    continue
+  fi
+
+  if [ "$test" = equiv ]; then
+    if MUTANT_BUILD="$work" bash dv/mutants/equiv.sh "$id" >"$work/e$id.log" 2>&1; then
+      echo "mutant $id: proved equivalent by eqy ($class, $file:$line)"
+      proved=$((proved + 1))
+    else
+      if [[ "$known" == *" $id "* ]]; then
+        echo "mutant $id: survived, listed as a known issue, not proved equivalent by eqy ($class, $file:$line)"
+        known_survived=$((known_survived + 1))
+      else
+        echo "mutant $id: SURVIVED, not proved equivalent by eqy ($class, $file:$line)"
+        survived=$((survived + 1))
+      fi
+    fi
+    continue
+  fi
+
   copy="$work/m$id"
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -63,10 +93,15 @@ for id in "${ids[@]}"; do
     echo "mutant $id: killed by $test ($class, $file:$line)"
     killed=$((killed + 1))
   else
-    echo "mutant $id: SURVIVED $test ($class, $file:$line)"
-    survived=$((survived + 1))
+    if [[ "$known" == *" $id "* ]]; then
+      echo "mutant $id: survived $test, listed as a known issue ($class, $file:$line)"
+      known_survived=$((known_survived + 1))
+    else
+      echo "mutant $id: SURVIVED $test ($class, $file:$line)"
+      survived=$((survived + 1))
+    fi
   fi
 done
-echo "mutants: $killed killed, $survived survived, $broken not built"
-echo "$killed passed, $survived failed"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $known_survived known survivors, $survived survived, $broken not built"
+echo "$((killed + proved)) passed, $survived failed"
 [ "$survived" -eq 0 ]

@@ -31,6 +31,7 @@ build() {
   echo "coverage: build $name"
   if timeout "$limit" "$verilator" --binary --timing --assert -Wno-fatal -j "$threads" \
        --coverage-line --coverage-user --x-initial unique \
+       --output-split 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
        --Mdir "$dir/obj" --top-module "$top" "$@" >"$dir/build.log" 2>&1; then
     note "built $name"
   else
@@ -122,7 +123,7 @@ done
 
 if [ -f dv/unit/motion/tb_fme_motion.f ]; then
   build motion tb_fme_motion -f dv/unit/motion/tb_fme_motion.f -GENGINES=4 \
-    --output-split 20000 --unroll-count 4
+    --unroll-count 4
   run motion engines4 tb_fme_motion '^PASS'
 fi
 
