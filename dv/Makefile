@@ -21,7 +21,7 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      multi_context retune_queued read_error_dependent abort_queued doorbell_timing \
                      tall_1080 ref1_only unused_ref1 diagonal_ties crafted_colmv many_pictures
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES),$(ALL_CASES))
-POPPY_CASES       ?= quick_testsrc
+EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
 RANDOM_STATE_CASE ?= quick_testsrc
 RESET_CASE        ?= pan_testsrc
@@ -118,7 +118,7 @@ $(STEP) verilate-$(1) $(SIM_DIR)/$(1)/verilate.log plain $(STEP_LIMIT) \
 endef
 
 generate:
-	@cd $(ROOT) && $(foreach case,$(sort $(CASES) $(POPPY_CASES) $(IRQ_CASE) $(RANDOM_STATE_CASE) $(RESET_CASE) $(ERROR_DATA_CASE)),$(call gen_step,$(case));) true
+	@cd $(ROOT) && $(foreach case,$(sort $(CASES) $(EVENT_CASES) $(IRQ_CASE) $(RANDOM_STATE_CASE) $(RESET_CASE) $(ERROR_DATA_CASE)),$(call gen_step,$(case));) true
 
 verilate:
 	@cd $(ROOT) && $(foreach build,$(BUILDS),$(call verilate_step,$(build));) true
@@ -139,7 +139,7 @@ sims:
 	  $(TESTS_DIR)/$(RANDOM_STATE_CASE)/large-random-state.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RANDOM_STATE_CASE) +seed=$(SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED)
-	@cd $(ROOT) && $(foreach case,$(POPPY_CASES), \
+	@cd $(ROOT) && $(foreach case,$(EVENT_CASES), \
 	  $(STEP) event-large-$(case) $(TESTS_DIR)/$(case)/event-large.log tb $(STEP_LIMIT) \
 	    $(call SIM_RUN,$(call sim_lists,large),$(TB_TOP),$(SEED),+case=$(TESTS_DIR)/$(case) +seed=$(SEED));) true
 	@cd $(ROOT) && $(STEP) event-small-$(RANDOM_STATE_CASE)-random-state \
