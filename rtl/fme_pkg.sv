@@ -184,8 +184,8 @@ package fme_pkg;
 
   // one source row to the analyzers, rows already clamped to the picture
   typedef struct packed {
-    ctu_tag_t                        tag;
-    logic [5:0]                      row;
+    ctu_tag_t                          tag;
+    logic [5:0]                        row;
     logic [CTU_SIZE-1:0][SAMPLE_W-1:0] samples;
   } src_row_t;
 
@@ -193,9 +193,9 @@ package fme_pkg;
 
   // one CTU handed to the motion search
   typedef struct packed {
-    ctu_tag_t                 tag;
-    logic [SRC_ENTRY_W-1:0]   entry;
-    dec_tile_t                dec_tile;
+    ctu_tag_t               tag;
+    logic [SRC_ENTRY_W-1:0] entry;
+    dec_tile_t              dec_tile;
   } me_token_t;
 
   typedef struct packed {
@@ -205,9 +205,9 @@ package fme_pkg;
   } mv_t;
 
   typedef struct packed {
-    logic          valid;
-    mv_component_t mvx;
-    mv_component_t mvy;
+    logic             valid;
+    mv_component_t    mvx;
+    mv_component_t    mvy;
     logic [SAD_W-1:0] sad;
   } part_result_t;
 
@@ -221,15 +221,15 @@ package fme_pkg;
 
   // window read requests
   typedef struct packed {
-    logic                       ref_sel;
-    logic signed [PIC_DIM_W:0]  x;
-    logic signed [PIC_DIM_W:0]  y;
+    logic                      ref_sel;
+    logic signed [PIC_DIM_W:0] x;
+    logic signed [PIC_DIM_W:0] y;
   } win_full_req_t;
 
   typedef struct packed {
-    logic                         ref_sel;
-    logic signed [PIC_DIM_W-2:0]  x;
-    logic signed [PIC_DIM_W-2:0]  y;
+    logic                        ref_sel;
+    logic signed [PIC_DIM_W-2:0] x;
+    logic signed [PIC_DIM_W-2:0] y;
   } win_dec_req_t;
 
   typedef logic [FULL_ROW_SAMPLES-1:0][SAMPLE_W-1:0] win_full_row_t;
@@ -237,13 +237,13 @@ package fme_pkg;
 
   // motion search results of one CTU
   typedef struct packed {
-    ctu_tag_t                                  tag;
-    logic [REF_COUNT-1:0]                      searched;
-    mv_t [REF_COUNT-1:0]                       anchor;
+    ctu_tag_t                                     tag;
+    logic [REF_COUNT-1:0]                         searched;
+    mv_t [REF_COUNT-1:0]                          anchor;
     part_result_t [REF_COUNT-1:0][PART_COUNT-1:0] part;
-    nbr_snapshot_t                             nbr;
-    mv_t [BLOCK_COUNT-1:0]                     colmv0;
-    dec_tile_t                                 dec_tile;
+    nbr_snapshot_t                                nbr;
+    mv_t [BLOCK_COUNT-1:0]                        colmv0;
+    dec_tile_t                                    dec_tile;
   } motion_result_t;
 
   typedef struct packed {
@@ -253,8 +253,8 @@ package fme_pkg;
   } temporal_class_t;
 
   typedef struct packed {
-    motion_result_t                    motion;
-    temporal_class_t [NODE_COUNT-1:0]  temporal;
+    motion_result_t                   motion;
+    temporal_class_t [NODE_COUNT-1:0] temporal;
   } classified_t;
 
   // analysis of one CTU
@@ -265,8 +265,8 @@ package fme_pkg;
   } analysis_t;
 
   typedef struct packed {
-    ctu_tag_t                        tag;
-    logic [NODE_COUNT-1:0][1:0]      spatial;
+    ctu_tag_t                   tag;
+    logic [NODE_COUNT-1:0][1:0] spatial;
   } spatial_result_t;
 
   typedef struct packed {
@@ -276,10 +276,10 @@ package fme_pkg;
 
   // write stream from the decision unit to the record writer
   typedef struct packed {
-    ctu_tag_t                tag;
-    beat_kind_e              kind;
-    logic                    last;
-    logic [AXI_DATA_W-1:0]   data;
+    ctu_tag_t              tag;
+    beat_kind_e            kind;
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
   } wr_beat_t;
 
   // read client request and returned beat

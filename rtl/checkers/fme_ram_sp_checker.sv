@@ -14,7 +14,7 @@ module fme_ram_sp_checker #(
   logic checker_read;
   bit   checker_armed_q;
 
-  assign checker_read  = ram_en_i && !ram_we_i;
+  assign checker_read = ram_en_i && !ram_we_i;
 
   // The memory has no reset, so checks start once the enable has first been known.
   always_ff @(posedge clk) begin

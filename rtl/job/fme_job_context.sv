@@ -224,7 +224,11 @@ module fme_job_context
       CTX_CFG_TEMPORAL: read_data = {16'b0, edit_cfg.temporal_thr_v, edit_cfg.temporal_thr_h};
       CTX_EPOCH: begin
         read_data = {
-          14'b0, active_valid_q, staged_valid_q, staged_valid_q ? staged_epoch_q : '0, active_epoch_q
+          14'b0,
+          active_valid_q,
+          staged_valid_q,
+          staged_valid_q ? staged_epoch_q : '0,
+          active_epoch_q
         };
       end
       CTX_STATUS: begin
