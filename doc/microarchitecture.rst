@@ -115,7 +115,9 @@ AXI manager clients
 Read client ``c`` drives ``rd_req_valid[c]``, ``rd_req[c]`` (``rd_req_t``)
 and sees ``rd_req_ready[c]``. Returned beats appear on ``rd_beat_valid[c]``
 with ``rd_beat[c]`` (``rd_beat_t``) and cannot be refused. A client issues a
-request only when it has room for every beat. The manager grants requests
+request only when it has room for every beat. ``rd_req_ready[c]`` is a
+register and does not depend on ``rd_req_valid[c]``. The manager takes a
+request into the client's own two-entry buffer and grants buffered requests
 round-robin while fewer than 16 bursts are outstanding. The record writer
 drives the write channels through the manager, which counts them.
 
@@ -290,11 +292,13 @@ and write data path is registered in an ``fme_skid`` (two entries, registered
 ready), so the manager adds one cycle to AR, AW and W. R and B are captured
 in a plain register and delivered to the client one cycle later.
 
-A read request is granted round-robin, starting after the last grant, when
-the AR skid has room and fewer than 16 bursts are outstanding. The grant is
-combinational on ``rd_req_valid`` and drives ``rd_req_ready`` in the same
-cycle, so one request moves a cycle at most. The outstanding count rises at
-the grant and falls when a burst's last beat leaves the R register. ARID is
+Each read client's request enters a skid of its own (two entries), whose
+registered ready is ``rd_req_ready[c]``, so a client can hand over a request
+every cycle. A buffered request is granted round-robin, starting after the
+last grant, when the AR skid has room and fewer than 16 bursts are
+outstanding, so one request moves to AR a cycle at most. The outstanding
+count rises at the grant and falls when a burst's last beat leaves the R
+register. ARID is
 the client number, and R beats are routed by RID with ``err`` taken from
 ``rresp[1]``. BID is returned to the record writer unchanged.
 
@@ -302,13 +306,16 @@ the client number, and R beats are routed by RID with ``err`` taken from
 because every client reserved room for its beats before it asked. Nothing in
 the manager stalls on a client. Address and data channels stall only on the
 memory's AWREADY, WREADY and ARREADY. The manager does not check bursts. It
-counts R beats and accepted W beats for CNT_RD_BEATS and CNT_WR_BEATS. The
+counts R beats and accepted W beats for CNT_RD_BEATS and CNT_WR_BEATS, both
+from registers. The
 checks on burst length, alignment and ordering are assertions of the
 manager's checker, which is bound to it in simulation.
 
 ==================  ====================  ========  ==========================
 storage             kind                  size      contents
 ==================  ====================  ========  ==========================
+``u_req_skid``      ``fme_skid`` (flops)  2 x 44    address and length, per
+                                                    read client
 ``u_ar_skid``       ``fme_skid`` (flops)  2 x 48    ID, address, length
 ``u_aw_skid``       ``fme_skid`` (flops)  2 x 48    ID, address, length
 ``u_w_skid``        ``fme_skid`` (flops)  2 x 257   data and last

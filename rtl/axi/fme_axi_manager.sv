@@ -92,6 +92,9 @@ module fme_axi_manager
   } write_cmd_t;
 
   logic                             ready_enable_q;
+  logic       [RD_CLIENT_COUNT-1:0] client_valid;
+  logic       [RD_CLIENT_COUNT-1:0] client_ready;
+  rd_req_t    [RD_CLIENT_COUNT-1:0] client_req;
   logic       [        ClientW-1:0] arb_last_grant_q;
   logic       [RD_CLIENT_COUNT-1:0] arb_grant;
   logic       [        ClientW-1:0] arb_grant_index;
@@ -113,6 +116,7 @@ module fme_axi_manager
   logic                             b_valid_q;
   logic       [       AXI_ID_W-1:0] b_id_q;
   logic                             b_err_q;
+  logic                             wr_beat_q;
 
   // ready outputs stay low while reset is held
   always_ff @(posedge clk or negedge rst_n) begin
@@ -123,6 +127,24 @@ module fme_axi_manager
     end
   end
 
+  // Each client request lands in its own skid buffer, so a client's ready is a register
+  // and no path runs from its valid to its ready. Back-to-back requests still pass one
+  // a cycle.
+  for (genvar client = 0; client < RD_CLIENT_COUNT; client++) begin : g_client
+    fme_skid #(
+        .WIDTH($bits(rd_req_t))
+    ) u_req_skid (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .skid_in_valid_i (rd_req_valid[client]),
+        .skid_in_ready_o (rd_req_ready[client]),
+        .skid_in_data_i  (rd_req[client]),
+        .skid_out_valid_o(client_valid[client]),
+        .skid_out_ready_i(client_ready[client]),
+        .skid_out_data_o (client_req[client])
+    );
+  end
+
   // round-robin read arbitration, starting after the last grant
   always_comb begin
     arb_grant = '0;
@@ -131,7 +153,7 @@ module fme_axi_manager
     for (int step = 1; step <= RD_CLIENT_COUNT; step++) begin
       logic [ClientW-1:0] candidate;
       candidate = arb_last_grant_q + ClientW'(step);
-      if (!arb_any && rd_req_valid[candidate]) begin
+      if (!arb_any && client_valid[candidate]) begin
         arb_any = 1'b1;
         arb_grant_index = candidate;
       end
@@ -142,7 +164,7 @@ module fme_axi_manager
   end
 
   assign rd_issue_allowed = ready_enable_q && ar_skid_ready && (rd_outstanding_q != OutstandingFull);
-  assign rd_req_ready = rd_issue_allowed ? arb_grant : '0;
+  assign client_ready = rd_issue_allowed ? arb_grant : '0;
   assign rd_issue = rd_issue_allowed && arb_any;
   assign rd_retire = r_valid_q && r_beat_q.last;
 
@@ -163,8 +185,8 @@ module fme_axi_manager
   // read address register
   assign ar_cmd_in = '{
           id: AXI_ID_W'(arb_grant_index),
-          addr: rd_req[arb_grant_index].addr,
-          len: rd_req[arb_grant_index].len
+          addr: client_req[arb_grant_index].addr,
+          len: client_req[arb_grant_index].len
       };
 
   fme_skid #(
@@ -276,7 +298,15 @@ module fme_axi_manager
   assign wr_b_err = b_err_q;
 
   // counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_beat_q <= 1'b0;
+    end else begin
+      wr_beat_q <= m_axi_wvalid && m_axi_wready;
+    end
+  end
+
   assign axi_cnt_rd_beat = r_valid_q;
-  assign axi_cnt_wr_beat = m_axi_wvalid && m_axi_wready;
+  assign axi_cnt_wr_beat = wr_beat_q;
 
 endmodule

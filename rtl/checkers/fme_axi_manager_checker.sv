@@ -45,6 +45,7 @@ module fme_axi_manager_checker
   int reads_open_id_q[IdCount];
   int writes_open_id_q[IdCount];
   int w_beats_q;
+  int client_waiting_q[IdCount];
   int aw_lens[$];
   int w_lens[$];
 
@@ -71,6 +72,21 @@ module fme_axi_manager_checker
             - int'(r_fire && m_axi_rlast && m_axi_rid == AXI_ID_W'(id));
         writes_open_id_q[id] <= writes_open_id_q[id] + int'(aw_fire && m_axi_awid == AXI_ID_W'(id))
             - int'(b_fire && m_axi_bid == AXI_ID_W'(id));
+      end
+    end
+  end
+
+  // client requests taken and not yet on the bus
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IdCount; id++) begin
+        client_waiting_q[id] <= 0;
+      end
+    end else begin
+      for (int id = 0; id < IdCount; id++) begin
+        client_waiting_q[id] <= client_waiting_q[id] - int'(ar_fire && m_axi_arid == AXI_ID_W'(id))
+            + ((id < RD_CLIENT_COUNT) ? int'(rd_req_valid[id%RD_CLIENT_COUNT] &&
+                                            rd_req_ready[id%RD_CLIENT_COUNT]) : 0);
       end
     end
   end
@@ -170,12 +186,14 @@ module fme_axi_manager_checker
   else $error("axi: burst longer than %0d beats", BURST_BEATS_MAX);
 
   // client handshakes
-  axi_grant_one_hot_a :
-  assert property ($onehot0(rd_req_ready) && ((rd_req_ready & ~rd_req_valid) == '0))
-  else $error("axi: grant %b for requests %b", rd_req_ready, rd_req_valid);
+  axi_ar_requested_a :
+  assert property (ar_fire |-> client_waiting_q[m_axi_arid] > 0)
+  else $error("axi: read address for client %0d with no request waiting", m_axi_arid);
 
   axi_client_controls_known_a :
-  assert property (!$isunknown({rd_req_valid, wr_aw_valid, wr_w_valid, wr_aw_ready, wr_w_ready}))
+  assert property (!$isunknown(
+      {rd_req_valid, rd_req_ready, wr_aw_valid, wr_w_valid, wr_aw_ready, wr_w_ready}
+  ))
   else $error("axi: unknown client handshake");
 
   axi_reads_full_c :

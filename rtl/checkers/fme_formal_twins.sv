@@ -170,7 +170,7 @@ module fme_axi_manager_twin
   localparam int ClientW = $clog2(RD_CLIENT_COUNT);
 
   logic                           twin_started_q;
-  logic                           twin_grant;
+  int                             twin_grants;
   logic                           twin_ar_fire;
   logic                           twin_r_fire;
   logic                           twin_r_retire;
@@ -193,7 +193,7 @@ module fme_axi_manager_twin
   logic                           twin_w_expected;
   int                             twin_w_len;
 
-  assign twin_grant = |(rd_req_valid & rd_req_ready);
+  assign twin_grants = $countones(rd_req_valid & rd_req_ready);
   assign twin_ar_fire = m_axi_arvalid && m_axi_arready;
   assign twin_r_fire = m_axi_rvalid && m_axi_rready;
   assign twin_r_retire = twin_r_fire && m_axi_rlast;
@@ -202,7 +202,7 @@ module fme_axi_manager_twin
   assign twin_bus_aw_fire = m_axi_awvalid && m_axi_awready;
   assign twin_bus_w_fire = m_axi_wvalid && m_axi_wready;
 
-  // open reads, counted from the client grant and from the address handshake
+  // open reads, counted from the client handshakes and from the address handshake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       twin_started_q       <= 1'b0;
@@ -211,7 +211,7 @@ module fme_axi_manager_twin
       twin_beat_expected_q <= 1'b0;
     end else begin
       twin_started_q       <= 1'b1;
-      twin_client_open_q   <= twin_client_open_q + int'(twin_grant) - int'(twin_r_retire);
+      twin_client_open_q   <= twin_client_open_q + twin_grants - int'(twin_r_retire);
       twin_bus_open_q      <= twin_bus_open_q + int'(twin_ar_fire) - int'(twin_r_retire);
       twin_beat_expected_q <= twin_r_fire;
     end
@@ -263,15 +263,12 @@ module fme_axi_manager_twin
 
   default disable iff (!rst_n);
 
-  // reads outstanding
+  // reads outstanding, where each client may hold two more in its own buffer
   axi_twin_reads_bounded_a :
-  assert property (twin_client_open_q <= READS_OUTSTANDING_MAX
-                   && twin_bus_open_q <= twin_client_open_q)
-  else $error("axi twin: %0d reads granted, %0d issued", twin_client_open_q, twin_bus_open_q);
-
-  axi_twin_grant_room_a :
-  assert property (twin_grant |-> twin_client_open_q < READS_OUTSTANDING_MAX)
-  else $error("axi twin: grant with %0d reads open", twin_client_open_q);
+  assert property (twin_bus_open_q <= READS_OUTSTANDING_MAX
+                   && twin_bus_open_q <= twin_client_open_q
+                   && twin_client_open_q <= READS_OUTSTANDING_MAX + 2 * RD_CLIENT_COUNT)
+  else $error("axi twin: %0d reads taken, %0d issued", twin_client_open_q, twin_bus_open_q);
 
   axi_twin_ar_room_a :
   assert property (twin_ar_fire |-> twin_bus_open_q < READS_OUTSTANDING_MAX)

@@ -160,6 +160,7 @@ module tb_fme_axi_manager;
   int errors = 0;
   longint unsigned cycle = 0;
   int grants_in_row[RD_CLIENT_COUNT];
+  int waiting[RD_CLIENT_COUNT];
 
   function automatic rd_req_t random_request();
     rd_req_t request;
@@ -187,7 +188,6 @@ module tb_fme_axi_manager;
           expected[client].push_back('{addr: rd_req[client].addr,
                                      beats: int'(rd_req[client].len) + 1});
           issued[client]++;
-          outstanding++;
           rd_req_valid[client] <= 1'b0;
         end
         if ((!rd_req_valid[client] || rd_req_ready[client]) && issued[client] + 1 < RequestsPerClient + 1
@@ -223,16 +223,27 @@ module tb_fme_axi_manager;
           end
         end
       end
-      // round robin: a waiting client is passed over at most once by every other client
+      // Round robin, seen on the read address channel: a client with a request taken and
+      // not yet sent is passed over at most once by every other client, plus the three
+      // requests that may already sit between the arbiter and the bus.
+      if (arvalid && arready) begin
+        for (int client = 0; client < RD_CLIENT_COUNT; client++) begin
+          if (client == int'(arid)) begin
+            grants_in_row[client] = 0;
+          end else if (waiting[client] > 0) begin
+            grants_in_row[client]++;
+            if (grants_in_row[client] > RD_CLIENT_COUNT + 2) begin
+              $error("tb: client %0d passed over %0d times", client, grants_in_row[client]);
+              errors++;
+            end
+          end
+        end
+        waiting[arid]--;
+        outstanding++;
+      end
       for (int client = 0; client < RD_CLIENT_COUNT; client++) begin
         if (rd_req_valid[client] && rd_req_ready[client]) begin
-          grants_in_row[client] = 0;
-        end else if (rd_req_valid[client] && (rd_req_valid & rd_req_ready) != '0) begin
-          grants_in_row[client]++;
-          if (grants_in_row[client] >= RD_CLIENT_COUNT) begin
-            $error("tb: client %0d passed over %0d times", client, grants_in_row[client]);
-            errors++;
-          end
+          waiting[client]++;
         end
       end
       if (outstanding > outstanding_max) outstanding_max = outstanding;
