@@ -120,7 +120,7 @@ synth-unit:
 	  $(STA) -no_init -exit syn/unit_path.tcl > $(unit_dir)/path.log 2>&1
 	@echo "$(TOP):"
 	@$(call SYN_SUMMARY,$(unit_dir)/synth.log)
-	@grep -E '^(Startpoint|Endpoint)|slack|^worst' $(unit_dir)/path.log
+	@grep -E '^(Startpoint|Endpoint)|slack|^worst|^input to output|^No paths' $(unit_dir)/path.log
 
 # formal proofs, one line a proof
 # Every task of every .sby in formal/ runs. Only PASS counts, so a failed, undecided or

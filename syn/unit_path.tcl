@@ -12,3 +12,13 @@ if {[llength [all_registers]] > 0} {
     -from [all_registers -clock_pins] -to [all_registers -data_pins]
 }
 report_worst_slack -max -digits 1
+
+# worst path from a data input straight to an output, which must find none
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
+puts "input to output:"
+report_checks -path_delay max -digits 1 -fields {fanout} -from $data_inputs -to [all_outputs]
