@@ -207,8 +207,8 @@ Dispatch is a three-cycle pipeline.
 cycle      work
 =========  ============================================================
 select     eligibility and epoch check of every context, round-robin
-           pick, lowest free slot, table RAM read of the picture's QP row,
-           bank binding
+           pick, lowest free slot, read of the picture's QP row, bank
+           binding
 s1         QP row returns, CTU columns and rows from the bound
            configuration
 s2         slot contents, output region bases ``out + 2560 n`` and
@@ -232,20 +232,27 @@ slot is written.
 Banks and the per-QP table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Each context keeps its three configuration banks in flops and their roles in
-three 2-bit bank pointers. The per-QP table of all three banks sits in six
-byte-wide single-port RAMs, one per byte lane of a row (lanes 1:0
-thr_homogeneous, 3:2 thr_flat, 5:4 lambda), at address ``52 bank + qp``.
-Byte strobes of a table write become lane enables. The RAM port is shared in
-fixed priority: a dispatch read, then a register access, then the
-post-commit copy. A register access to the table is refused in the cycle of
-a dispatch of its context, and the copy yields to a dispatch in any phase.
+The edit bank (fields and the 52 table rows) is held in flops, and the
+staged and active banks in two slots of one single-port RAM per context, 64
+rows of 48 bits a slot at address ``64 slot + qp`` (bits 15:0
+thr_homogeneous, 31:16 thr_flat, 47:32 lambda). One bit names the active slot,
+and the staged bank is the other one. The RAM is 6,144 bits, so it is placed
+as a macro, while byte strobes of a register write need a write mask that the
+macros lack. Keeping the edit bank in flops gives the register port its byte
+lanes and leaves the RAM port to dispatch reads and the copy, so a register
+access never waits for a dispatch.
 
-The copy reads a row in one cycle and writes it in the next, so it takes two
-cycles for each of the 52 rows when no dispatch intervenes. If a dispatch
-takes the port in the cycle the read data arrives, the row is kept in
-``copy_hold_q`` and written afterwards. Table and edit-field writes wait for
-the copy.
+A valid commit copies the edit fields into the new staged slot in the same
+cycle and starts the copy of the 52 edit rows into it, one row a cycle. The
+edit bank keeps its contents, so software edits on top of what it committed.
+A binding in the commit cycle makes the old staged slot active, and the copy
+then targets the old active slot. The copy skips the cycle of a dispatch read
+of its context and the cycle after it, so the RAM output is held until
+dispatch has taken the row. While the copy runs, a dispatch that reads the
+slot under copy takes the row from the edit bank, which equals the slot's
+final contents because table and edit-field writes wait for the copy. A
+multiplexer over the edit rows serves the register port, the copy and such a
+dispatch read.
 
 Slots and completion
 ^^^^^^^^^^^^^^^^^^^^
@@ -266,10 +273,12 @@ the slot is written, two cycles after the select cycle.
 =================  ====================  ================  ======================
 storage            kind                  size              contents
 =================  ====================  ================  ======================
-``u_table``        ``fme_ram_sp`` x 6    156 x 8           per-QP table, per
-                   per context                             context
-``cfg_bank_q``     flops                 3 x 57            configuration banks,
-                                                           per context
+``u_table``        ``fme_ram_sp``        128 x 48          staged and active
+                   per context                             tables, per context
+``edit_table_q``   flops                 52 x 48           edit table, per
+                                                           context
+``edit_cfg_q``,    flops                 3 x 57            configuration fields,
+``slot_cfg_q``                                             per context
 ``desc_q``         flops                 329               held descriptor, per
                                                            context
 ``cfg_q``          flops                 4 x 547           slot table

@@ -54,12 +54,6 @@ module fme_job_context
 
   localparam logic [CTX_W-1:0] ContextField = CTX_W'(CONTEXT_INDEX);
 
-  typedef enum logic [1:0] {
-    COPY_READ,
-    COPY_CAPTURE,
-    COPY_WRITE
-  } copy_phase_e;
-
   // ring
   logic [AXI_ADDR_W-1:6] ring_base_q;
   logic [RING_INDEX_W-1:0] ring_size_q;
@@ -86,10 +80,14 @@ module fme_job_context
   logic beat_second_bad;
 
   // banks and epochs
-  cfg_t cfg_bank_q[BANK_COUNT];
-  logic [BANK_W-1:0] edit_bank_q;
-  logic [BANK_W-1:0] staged_bank_q;
-  logic [BANK_W-1:0] active_bank_q;
+  // The edit bank lives in flops and the staged and active banks in two RAM slots, whose
+  // roles swap when the staged bank binds.
+  cfg_t edit_cfg_q;
+  cfg_t slot_cfg_q[TABLE_SLOTS];
+  logic active_slot_q;
+  logic staged_slot;
+  logic sched_slot;
+  logic commit_slot;
   logic staged_valid_q;
   logic active_valid_q;
   logic [EPOCH_W-1:0] staged_epoch_q;
@@ -97,30 +95,31 @@ module fme_job_context
   logic [EPOCH_W-1:0] next_epoch_q;
   logic match_active;
   logic match_staged;
-  logic [BANK_W-1:0] sched_bank;
   logic bind_staged;
   logic commit_fire;
   logic commit_valid;
-  cfg_t edit_cfg;
-  logic [BANK_W-1:0] idle_bank_after_bind;
+
+  // edit table
+  logic [TABLE_LANES-1:0][7:0] edit_table_q[QP_COUNT];
+  logic [QP_W-1:0] edit_index;
+  qp_row_t edit_row;
+  logic [TABLE_LANES-1:0] edit_lane_write;
 
   // post-commit copy
   logic copy_busy_q;
-  copy_phase_e copy_phase_q;
   logic [QP_W-1:0] copy_row_q;
-  logic [BANK_W-1:0] copy_src_q;
-  logic [BANK_W-1:0] copy_dst_q;
-  logic [TABLE_LANES-1:0][7:0] copy_hold_q;
-  logic copy_read;
+  logic copy_slot_q;
   logic copy_write;
   logic copy_row_last;
+  logic sched_fire_q;
 
-  // table RAM
-  logic [TABLE_LANES-1:0] ram_en;
+  // table RAM and the dispatch row
+  logic ram_en;
   logic ram_we;
   logic [TABLE_ADDR_W-1:0] ram_addr;
-  logic [TABLE_LANES-1:0][7:0] ram_wdata;
-  logic [TABLE_LANES-1:0][7:0] ram_rdata;
+  qp_row_t ram_rdata;
+  logic sched_from_edit;
+  logic sched_from_edit_q;
 
   // register access
   logic req_fire;
@@ -134,8 +133,6 @@ module fme_job_context
   logic [REG_DATA_W-1:0] req_merged;
   logic [REG_DATA_W-1:0] read_data;
   logic rsp_valid_q;
-  logic rsp_table_q;
-  logic rsp_lambda_q;
   logic [REG_DATA_W-1:0] rsp_rdata_q;
 
   // abort and status
@@ -167,13 +164,6 @@ module fme_job_context
     return |(address & AddressBadBits);
   endfunction
 
-  function automatic logic [TABLE_ADDR_W-1:0] table_address(input logic [BANK_W-1:0] bank,
-                                                            input logic [QP_W-1:0] row);
-    logic [TABLE_ADDR_W-1:0] bank_base;
-    bank_base = {bank, 5'b0} + {1'b0, bank, 4'b0} + {3'b0, bank, 2'b0};
-    return bank_base + TABLE_ADDR_W'(row);
-  endfunction
-
   // The temporal thresholds take any value, so the check leaves them unread.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic config_valid(input cfg_t cfg);
@@ -200,51 +190,53 @@ module fme_job_context
                                         (reg_ctx_req_offset_i == CTX_CFG_TEMPORAL) ||
                                         (reg_ctx_req_offset_i == CTX_COMMIT));
 
-  // Table and edit-field accesses wait for the copy, and table accesses also yield the
-  // RAM to a dispatch read in the same cycle.
-  assign ctx_reg_req_ready_o = !(copy_busy_q && (req_table || req_edit_write)) &&
-      !(req_table && sched_ctx_fire_i);
+  // Table and edit-field accesses wait for the copy. Register accesses never reach the
+  // RAM, so dispatch has its port to itself.
+  assign ctx_reg_req_ready_o = !(copy_busy_q && (req_table || req_edit_write));
   assign req_fire = reg_ctx_req_valid_i && ctx_reg_req_ready_o;
-
-  assign edit_cfg = cfg_bank_q[edit_bank_q];
 
   // register read values
   always_comb begin
     read_data = '0;
-    unique case (reg_ctx_req_offset_i)
-      CTX_RING_BASE_LO: read_data = {ring_base_q[31:6], 6'b0};
-      CTX_RING_BASE_HI: read_data = REG_DATA_W'(ring_base_q[AXI_ADDR_W-1:32]);
-      CTX_RING_SIZE: read_data = REG_DATA_W'(ring_size_q);
-      CTX_RING_HEAD: read_data = REG_DATA_W'(ring_head_q);
-      CTX_RING_TAIL: read_data = REG_DATA_W'(ring_tail_q);
-      CTX_CFG_SIZE: read_data = {4'b0, edit_cfg.height, 4'b0, edit_cfg.width};
-      CTX_CFG_SEARCH: begin
-        read_data = {6'b0, edit_cfg.refs, 1'b0, edit_cfg.range_y, 8'b0, edit_cfg.range_x};
-      end
-      CTX_CFG_TEMPORAL: read_data = {16'b0, edit_cfg.temporal_thr_v, edit_cfg.temporal_thr_h};
-      CTX_EPOCH: begin
-        read_data = {
-          14'b0,
-          active_valid_q,
-          staged_valid_q,
-          staged_valid_q ? staged_epoch_q : '0,
-          active_epoch_q
-        };
-      end
-      CTX_STATUS: begin
-        read_data = {
-          21'b0,
-          sched_ctx_colmv_usable_i,
-          sched_ctx_inflight_i,
-          4'b0,
-          doorbell_reject_q,
-          commit_reject_q,
-          abort_done_q,
-          abort_pending_q
-        };
-      end
-      default: read_data = '0;
-    endcase
+    if (req_table_row_ok) begin
+      read_data = req_lambda ? REG_DATA_W'(edit_row.lambda) :
+          {edit_row.thr_flat, edit_row.thr_homogeneous};
+    end else begin
+      unique case (reg_ctx_req_offset_i)
+        CTX_RING_BASE_LO: read_data = {ring_base_q[31:6], 6'b0};
+        CTX_RING_BASE_HI: read_data = REG_DATA_W'(ring_base_q[AXI_ADDR_W-1:32]);
+        CTX_RING_SIZE: read_data = REG_DATA_W'(ring_size_q);
+        CTX_RING_HEAD: read_data = REG_DATA_W'(ring_head_q);
+        CTX_RING_TAIL: read_data = REG_DATA_W'(ring_tail_q);
+        CTX_CFG_SIZE: read_data = {4'b0, edit_cfg_q.height, 4'b0, edit_cfg_q.width};
+        CTX_CFG_SEARCH: begin
+          read_data = {6'b0, edit_cfg_q.refs, 1'b0, edit_cfg_q.range_y, 8'b0, edit_cfg_q.range_x};
+        end
+        CTX_CFG_TEMPORAL: read_data = {16'b0, edit_cfg_q.temporal_thr_v, edit_cfg_q.temporal_thr_h};
+        CTX_EPOCH: begin
+          read_data = {
+            14'b0,
+            active_valid_q,
+            staged_valid_q,
+            staged_valid_q ? staged_epoch_q : '0,
+            active_epoch_q
+          };
+        end
+        CTX_STATUS: begin
+          read_data = {
+            21'b0,
+            sched_ctx_colmv_usable_i,
+            sched_ctx_inflight_i,
+            4'b0,
+            doorbell_reject_q,
+            commit_reject_q,
+            abort_done_q,
+            abort_pending_q
+          };
+        end
+        default: read_data = '0;
+      endcase
+    end
   end
 
   assign req_old = read_data;
@@ -252,7 +244,7 @@ module fme_job_context
 
   // command decode
   assign commit_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_COMMIT);
-  assign commit_valid = config_valid(edit_cfg);
+  assign commit_valid = config_valid(edit_cfg_q);
   assign abort_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_ABORT) &&
       !abort_pending_q;
   assign doorbell_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_RING_TAIL);
@@ -263,26 +255,25 @@ module fme_job_context
   // epoch check against the state of this cycle
   assign match_active = active_valid_q && (desc_q.epoch == active_epoch_q);
   assign match_staged = staged_valid_q && (desc_q.epoch == staged_epoch_q);
-  assign sched_bank = match_active ? active_bank_q : staged_bank_q;
+  assign staged_slot = !active_slot_q;
+  assign sched_slot = match_active ? active_slot_q : staged_slot;
   assign bind_staged = sched_ctx_fire_i && !match_active && match_staged;
-  assign idle_bank_after_bind = bind_staged ? active_bank_q : staged_bank_q;
+  assign commit_slot = bind_staged ? active_slot_q : staged_slot;
 
   assign ctx_sched_ready_o = desc_valid_q && (desc_status_q == STATUS_OK) &&
       !desc_epoch_error_q && !abort_pending_q;
   assign ctx_sched_epoch_ok_o = match_active || match_staged;
   assign ctx_sched_desc_o = desc_q;
-  assign ctx_sched_cfg_o = cfg_bank_q[sched_bank];
+  assign ctx_sched_cfg_o = slot_cfg_q[sched_slot];
   assign ctx_sched_new_geometry_o = !match_active && (!active_valid_q ||
-      (cfg_bank_q[staged_bank_q].width != cfg_bank_q[active_bank_q].width) ||
-      (cfg_bank_q[staged_bank_q].height != cfg_bank_q[active_bank_q].height) ||
-      (cfg_bank_q[staged_bank_q].refs != cfg_bank_q[active_bank_q].refs));
+      (slot_cfg_q[staged_slot].width != slot_cfg_q[active_slot_q].width) ||
+      (slot_cfg_q[staged_slot].height != slot_cfg_q[active_slot_q].height) ||
+      (slot_cfg_q[staged_slot].refs != slot_cfg_q[active_slot_q].refs));
 
   // bank roles and epochs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edit_bank_q    <= BANK_W'(0);
-      staged_bank_q  <= BANK_W'(1);
-      active_bank_q  <= BANK_W'(2);
+      active_slot_q  <= 1'b0;
       staged_valid_q <= 1'b0;
       active_valid_q <= 1'b0;
       staged_epoch_q <= '0;
@@ -290,46 +281,44 @@ module fme_job_context
       next_epoch_q   <= '0;
     end else begin
       if (bind_staged) begin
-        active_bank_q  <= staged_bank_q;
+        active_slot_q  <= staged_slot;
         active_valid_q <= 1'b1;
         active_epoch_q <= staged_epoch_q;
       end
       if (commit_fire && commit_valid) begin
-        staged_bank_q  <= edit_bank_q;
-        edit_bank_q    <= idle_bank_after_bind;
         staged_valid_q <= 1'b1;
         staged_epoch_q <= next_epoch_q;
         next_epoch_q   <= next_epoch_q + 1'b1;
       end else if (bind_staged) begin
-        staged_bank_q  <= active_bank_q;
         staged_valid_q <= 1'b0;
       end
     end
   end
 
-  // configuration fields of the banks
+  // configuration fields, edit bank and committed slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int b = 0; b < BANK_COUNT; b++) begin
-        cfg_bank_q[b] <= '0;
+      edit_cfg_q <= '0;
+      for (int slot = 0; slot < TABLE_SLOTS; slot++) begin
+        slot_cfg_q[slot] <= '0;
       end
     end else begin
       if (commit_fire && commit_valid) begin
-        cfg_bank_q[idle_bank_after_bind] <= edit_cfg;
+        slot_cfg_q[commit_slot] <= edit_cfg_q;
       end else if (req_fire && req_write) begin
         unique case (reg_ctx_req_offset_i)
           CTX_CFG_SIZE: begin
-            cfg_bank_q[edit_bank_q].width  <= req_merged[PIC_DIM_W-1:0];
-            cfg_bank_q[edit_bank_q].height <= req_merged[16+:PIC_DIM_W];
+            edit_cfg_q.width  <= req_merged[PIC_DIM_W-1:0];
+            edit_cfg_q.height <= req_merged[16+:PIC_DIM_W];
           end
           CTX_CFG_SEARCH: begin
-            cfg_bank_q[edit_bank_q].range_x <= req_merged[RANGE_X_W-1:0];
-            cfg_bank_q[edit_bank_q].range_y <= req_merged[16+:RANGE_Y_W];
-            cfg_bank_q[edit_bank_q].refs    <= req_merged[24+:REFS_W];
+            edit_cfg_q.range_x <= req_merged[RANGE_X_W-1:0];
+            edit_cfg_q.range_y <= req_merged[16+:RANGE_Y_W];
+            edit_cfg_q.refs    <= req_merged[24+:REFS_W];
           end
           CTX_CFG_TEMPORAL: begin
-            cfg_bank_q[edit_bank_q].temporal_thr_h <= req_merged[TEMPORAL_THR_W-1:0];
-            cfg_bank_q[edit_bank_q].temporal_thr_v <= req_merged[8+:TEMPORAL_THR_W];
+            edit_cfg_q.temporal_thr_h <= req_merged[TEMPORAL_THR_W-1:0];
+            edit_cfg_q.temporal_thr_v <= req_merged[8+:TEMPORAL_THR_W];
           end
           default: ;
         endcase
@@ -337,92 +326,90 @@ module fme_job_context
     end
   end
 
-  // post-commit table copy, yielding the RAM to dispatch reads
-  assign copy_row_last = (copy_row_q == QP_W'(QP_MAX));
-  assign copy_read = copy_busy_q && (copy_phase_q == COPY_READ) && !sched_ctx_fire_i;
-  assign copy_write = copy_busy_q && (copy_phase_q != COPY_READ) && !sched_ctx_fire_i;
+  // edit table, byte lanes written by registers
+  // One row multiplexer serves the register port, the copy and a dispatch read of the
+  // bank under copy, because register table accesses wait while the copy runs. Such a
+  // dispatch read takes the row in the cycle after the pick, when the copy is paused,
+  // which keeps the pick out of the multiplexer select.
+  assign edit_index = !copy_busy_q ? req_qp : sched_from_edit_q ? desc_q.qp : copy_row_q;
+  assign edit_row   = edit_table_q[edit_index];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_busy_q  <= 1'b0;
-      copy_phase_q <= COPY_READ;
-      copy_row_q   <= '0;
-      copy_src_q   <= '0;
-      copy_dst_q   <= '0;
-    end else begin
-      if (commit_fire && commit_valid) begin
-        copy_busy_q  <= 1'b1;
-        copy_phase_q <= COPY_READ;
-        copy_row_q   <= '0;
-        copy_src_q   <= edit_bank_q;
-        copy_dst_q   <= idle_bank_after_bind;
-      end else if (copy_read) begin
-        copy_phase_q <= COPY_CAPTURE;
-      end else if (copy_write) begin
-        copy_phase_q <= COPY_READ;
-        copy_row_q   <= copy_row_q + 1'b1;
-        if (copy_row_last) begin
-          copy_busy_q <= 1'b0;
-        end
-      end else if (copy_busy_q && (copy_phase_q == COPY_CAPTURE)) begin
-        copy_phase_q <= COPY_WRITE;
-      end
+  always_comb begin
+    edit_lane_write = '0;
+    if (req_fire && req_write && req_table_row_ok) begin
+      edit_lane_write = req_lambda ? {reg_ctx_req_wstrb_i[1:0], 4'b0} : {2'b0, reg_ctx_req_wstrb_i};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (copy_busy_q && (copy_phase_q == COPY_CAPTURE)) begin
-      copy_hold_q <= ram_rdata;
-    end
-  end
-
-  // table RAM port: dispatch, then register access, then copy
-  always_comb begin
-    ram_en    = '0;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-    if (sched_ctx_fire_i) begin
-      ram_en   = '1;
-      ram_addr = table_address(sched_bank, desc_q.qp);
-    end else if (req_fire && req_table_row_ok) begin
-      ram_we    = req_write;
-      ram_addr  = table_address(edit_bank_q, req_qp);
-      ram_wdata = {reg_ctx_req_wdata_i[15:0], reg_ctx_req_wdata_i};
-      if (!req_write) begin
-        ram_en = '1;
-      end else if (req_lambda) begin
-        ram_en = {reg_ctx_req_wstrb_i[1:0], 4'b0};
-      end else begin
-        ram_en = {2'b0, reg_ctx_req_wstrb_i};
+    for (int lane = 0; lane < TABLE_LANES; lane++) begin
+      if (edit_lane_write[lane]) begin
+        edit_table_q[req_qp][lane] <= reg_ctx_req_wdata_i[8*(lane%4)+:8];
       end
-    end else if (copy_read) begin
-      ram_en   = '1;
-      ram_addr = table_address(copy_src_q, copy_row_q);
-    end else if (copy_write) begin
-      ram_en    = '1;
-      ram_we    = 1'b1;
-      ram_addr  = table_address(copy_dst_q, copy_row_q);
-      ram_wdata = (copy_phase_q == COPY_CAPTURE) ? ram_rdata : copy_hold_q;
     end
   end
 
-  for (genvar lane = 0; lane < TABLE_LANES; lane++) begin : g_table_lane
-    fme_ram_sp #(
-        .DEPTH (TABLE_DEPTH),
-        .WIDTH (8),
-        .ADDR_W(TABLE_ADDR_W)
-    ) u_table (
-        .clk        (clk),
-        .ram_en_i   (ram_en[lane]),
-        .ram_we_i   (ram_we),
-        .ram_addr_i (ram_addr),
-        .ram_wdata_i(ram_wdata[lane]),
-        .ram_rdata_o(ram_rdata[lane])
-    );
+  // post-commit copy of the edit table into the new staged slot
+  // The copy pauses while the context is checked for dispatch and in the cycle after a
+  // pick, so the RAM output stays put until dispatch has taken the row, whatever the
+  // macro does on a write. A check without a pick lasts at most one round of the
+  // dispatch arbiter.
+  assign copy_row_last = (copy_row_q == QP_W'(QP_MAX));
+  assign copy_write = copy_busy_q && !sched_ctx_check_i && !sched_fire_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_busy_q  <= 1'b0;
+      copy_row_q   <= '0;
+      copy_slot_q  <= 1'b0;
+      sched_fire_q <= 1'b0;
+    end else begin
+      sched_fire_q <= sched_ctx_fire_i;
+      if (commit_fire && commit_valid) begin
+        copy_busy_q <= 1'b1;
+        copy_row_q  <= '0;
+        copy_slot_q <= commit_slot;
+      end else if (copy_write) begin
+        copy_row_q <= copy_row_q + 1'b1;
+        if (copy_row_last) begin
+          copy_busy_q <= 1'b0;
+        end
+      end
+    end
   end
 
-  assign ctx_sched_qp_row_o = ram_rdata;
+  // table RAM port: dispatch reads, copy writes
+  // The port is steered by the dispatch check rather than the pick, to keep the
+  // arbiter off the macro's pins. A check that is not picked reads a row nobody takes.
+  // Until its copy ends, a slot's rows are read from the edit table, which equals it
+  // then.
+  assign sched_from_edit = copy_busy_q && (sched_slot == copy_slot_q);
+  assign ram_en = (sched_ctx_check_i && !sched_from_edit) || copy_write;
+  assign ram_we = !sched_ctx_check_i;
+  assign ram_addr = sched_ctx_check_i ? {sched_slot, desc_q.qp} : {copy_slot_q, copy_row_q};
+
+  fme_ram_sp #(
+      .DEPTH (TABLE_DEPTH),
+      .WIDTH ($bits(qp_row_t)),
+      .ADDR_W(TABLE_ADDR_W)
+  ) u_table (
+      .clk        (clk),
+      .ram_en_i   (ram_en),
+      .ram_we_i   (ram_we),
+      .ram_addr_i (ram_addr),
+      .ram_wdata_i(edit_row),
+      .ram_rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_from_edit_q <= 1'b0;
+    end else begin
+      sched_from_edit_q <= sched_ctx_fire_i && sched_from_edit;
+    end
+  end
+
+  assign ctx_sched_qp_row_o = sched_from_edit_q ? edit_row : ram_rdata;
 
   // ring pointers, doorbell and fetch address
   assign ring_wrap = (ring_head_q + 1'b1) >= ring_size_q;
@@ -605,27 +592,17 @@ module fme_job_context
   // read response one cycle after the request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_q  <= 1'b0;
-      rsp_table_q  <= 1'b0;
-      rsp_lambda_q <= 1'b0;
-      rsp_rdata_q  <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_rdata_q <= '0;
     end else begin
       rsp_valid_q <= req_fire;
       if (req_fire) begin
-        rsp_table_q  <= req_table_row_ok && !req_write;
-        rsp_lambda_q <= req_lambda;
-        rsp_rdata_q  <= req_write ? '0 : read_data;
+        rsp_rdata_q <= req_write ? '0 : read_data;
       end
     end
   end
 
-  always_comb begin
-    ctx_reg_rsp_rdata_o = rsp_rdata_q;
-    if (rsp_table_q) begin
-      ctx_reg_rsp_rdata_o = rsp_lambda_q ? {16'b0, ram_rdata[5], ram_rdata[4]} :
-          {ram_rdata[3], ram_rdata[2], ram_rdata[1], ram_rdata[0]};
-    end
-  end
+  assign ctx_reg_rsp_rdata_o = rsp_rdata_q;
 
   assign ctx_reg_rsp_valid_o = rsp_valid_q;
 

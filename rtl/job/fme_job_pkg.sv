@@ -27,11 +27,11 @@ package fme_job_pkg;
   // ring
   localparam int RING_INDEX_W = 13;
 
-  // configuration banks and the per-QP table, one byte lane a RAM
-  localparam int BANK_COUNT = 3;
-  localparam int BANK_W = 2;
-  localparam int TABLE_DEPTH = BANK_COUNT * QP_COUNT;
-  localparam int TABLE_ADDR_W = 8;
+  // per-QP table: the edit bank in flops, the staged and active banks in one RAM, 64 rows
+  // a bank
+  localparam int TABLE_SLOTS = 2;
+  localparam int TABLE_ADDR_W = QP_W + 1;
+  localparam int TABLE_DEPTH = TABLE_SLOTS << QP_W;
   localparam int TABLE_LANES = 6;
   localparam int QP_MAX = QP_COUNT - 1;
 

@@ -620,6 +620,15 @@ module tb_regs
     end
   endtask
 
+  // dispatch reads of context 0 served from its edit table while a copy runs
+  int copy_dispatch_reads = 0;
+
+  always @(posedge clk) begin
+    if (u_job.g_context[0].u_context.sched_from_edit_q) begin
+      copy_dispatch_reads++;
+    end
+  end
+
   `include "tb_regs_tests.svh"
 
 endmodule

@@ -773,6 +773,8 @@ initial begin
   $display("test: errors and dependencies");
   test_errors();
 
+  check(copy_dispatch_reads > 0, "a dispatch read a bank while its copy ran");
+  $display("%0d dispatch reads during a copy", copy_dispatch_reads);
   $display("%0d checks, %0d errors", checks, errors);
   if (errors != 0) begin
     $fatal(1, "FAIL");
