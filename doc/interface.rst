@@ -181,7 +181,7 @@ context's next epoch. Epochs are 8-bit, the first accepted commit after
 reset takes epoch 0, and each later one takes the next value. The bank that leaves the staged or idle role becomes
 the new edit bank and is loaded with a copy of the committed bank, 52 table
 rows and the fields, so software edits on top of what it committed. Register
-writes to the context's edit bank wait (``wready`` low) until the copy ends.
+writes to the context's edit bank wait (no ``bvalid``) until the copy ends.
 A second commit before binding replaces the staged configuration with a new
 epoch. A rejected commit changes nothing and sets bit 2 of CTX_STATUS and bit
 3 of IRQ_STATUS. A commit is valid when width and height are multiples of 8

@@ -128,20 +128,19 @@ Register file
 and forwards every context address to the job unit over a one-request
 register bus (``reg_job_req_*``). It handles one read and one write at a
 time. Each channel captures its address in a holding register with bits 1:0
-cleared, and ``arready`` or ``awready`` stays low until that transfer's
-response has been taken. Write data is accepted only after the address, so a
-W beat that arrives first waits with ``wready`` low.
+cleared, and write data and strobes are captured in a holding register of
+their own, in either order. ``arready``, ``awready`` and ``wready`` are
+functions of these registers alone and stay low until that transfer's
+response has been taken. Every request on the register bus comes from the
+holding registers.
 
 A global read returns ``rvalid`` two cycles after the AR handshake. A read of
-a context address is issued on the bus the cycle after the AR handshake, the
-context answers one cycle after it accepts, and ``rvalid`` follows one cycle
-later. A context write is forwarded in the cycle of the W handshake, and
-``wready`` is the job unit's ready for that request, so ``wready`` depends
-combinationally on ``wvalid`` and on the addressed context (a context holds
-it low for table and edit-field writes during the post-commit copy). When a
+a context address is issued on the bus the cycle after the AR handshake and
+``rvalid`` follows one cycle after the job unit's response. A write is
+forwarded once both its address and data are held, and ``bvalid`` rises the
+cycle after the job unit accepts it (a global write is done at once). When a
 read and a write are both ready for the bus, the read goes first and the
 write waits until the read response is back, so the read sees the old value.
-A global write is accepted without waiting.
 
 ==========================  =====  ======================================
 storage                     kind   contents
@@ -154,12 +153,13 @@ address and data holding    flops  2 x 16-bit addresses, 32-bit read data
 ==========================  =====  ======================================
 
 IRQ_STATUS bit 0 is not stored. It is the completion queue's valid, so it
-cannot be cleared by software. An event in the cycle of a W1C write keeps its
-bit set because the event assignment follows the clear. A write to CNT_CLEAR
-wins over a counter event in the same cycle. ``irq`` is a combinational
-function of flops and the completion valid, and the top level gates it, like
-every handshake output of both AXI ports and the notify port, with the
-synchronized reset.
+cannot be cleared by software. It is taken through a register
+(``cpl_valid_q``), one cycle behind the queue. An event in the cycle of a W1C
+write keeps its bit set because the event assignment follows the clear. A
+write to CNT_CLEAR wins over a counter event in the same cycle. ``irq`` is a
+combinational function of the register file's flops, and the top level gates
+it, like every handshake output of both AXI ports and the notify port, with
+the synchronized reset.
 
 Job and context unit
 --------------------
@@ -180,8 +180,14 @@ module                 role
 ``fme_fifo``           32-entry completion queue
 =====================  ==================================================
 
-Register requests are decoded by context region. An address past the last
-context of the build is acknowledged at once and reads as 0.
+A register request is taken into a holding register (``job_reg_req_ready``
+is low while it is full) and decoded by context region in the next cycle. An
+address past the last context of the build is acknowledged at once and reads
+as 0. The addressed context accepts the request in that cycle unless a
+post-commit copy holds it back, and answers one cycle after it accepts. The
+completion-error and CTU-done pulses to the register file leave through
+flops, one cycle after the event, so no path runs through the unit from an
+input to an output.
 
 Descriptor fetch
 ^^^^^^^^^^^^^^^^

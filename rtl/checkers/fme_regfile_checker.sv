@@ -41,6 +41,10 @@ module fme_regfile_checker
   int   checker_b_count_q;
   int   checker_ar_count_q;
   int   checker_r_count_q;
+  int   checker_bus_open_q;
+  int   checker_bus_wait_q;
+
+  localparam int BusWaitLimit = 1024;
 
   assign checker_aw_fire  = s_axil_awvalid && s_axil_awready;
   assign checker_w_fire   = s_axil_wvalid && s_axil_wready;
@@ -63,6 +67,18 @@ module fme_regfile_checker
       checker_b_count_q  <= checker_b_count_q + int'(checker_b_fire);
       checker_ar_count_q <= checker_ar_count_q + int'(checker_ar_fire);
       checker_r_count_q  <= checker_r_count_q + int'(checker_r_fire);
+    end
+  end
+
+  // register bus requests not yet answered, and how long the oldest has waited
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checker_bus_open_q <= 0;
+      checker_bus_wait_q <= 0;
+    end else begin
+      checker_bus_open_q <= checker_bus_open_q + int'(checker_bus_fire) - int'(job_reg_rsp_valid);
+      checker_bus_wait_q <= (job_reg_rsp_valid || checker_bus_open_q == 0) ? 0 :
+          checker_bus_wait_q + 1;
     end
   end
 
@@ -150,18 +166,23 @@ module fme_regfile_checker
   assert property (s_axil_rvalid |-> s_axil_rresp == 2'b00)
   else $error("regfile: read response other than OKAY");
 
-  // register bus answers every request in the next cycle only
+  // register bus answers requests in order, and a request waits in the job unit while a
+  // post-commit copy runs
   regfile_bus_response_a :
-  assert property (job_reg_rsp_valid |-> $past(checker_bus_fire))
+  assert property (job_reg_rsp_valid |-> checker_bus_open_q > 0)
   else $error("regfile: register bus response without a request");
 
+  regfile_bus_open_a :
+  assert property (checker_bus_open_q <= 2)
+  else $error("regfile: %0d register bus requests open", checker_bus_open_q);
+
   regfile_bus_answered_a :
-  assert property (checker_bus_fire |=> job_reg_rsp_valid)
-  else $error("regfile: register bus request not answered");
+  assert property (checker_bus_wait_q < BusWaitLimit)
+  else $error("regfile: register bus request not answered in %0d cycles", BusWaitLimit);
 
   // reachability
   regfile_write_stall_c :
-  cover property (s_axil_wvalid && !s_axil_wready && reg_job_req_valid && !job_reg_req_ready);
+  cover property (reg_job_req_valid && !job_reg_req_ready);
 
   regfile_read_write_c :
   cover property (checker_ar_fire && checker_w_fire);

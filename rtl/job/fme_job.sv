@@ -73,6 +73,15 @@ module fme_job
   localparam int RegionW = REG_ADDR_W - CTX_REGION_SHIFT;
   localparam logic [RegionW-1:0] RegionFirst = RegionW'(CTX_REGION_BASE >> CTX_REGION_SHIFT);
 
+  // register bus request, held for the contexts
+  logic req_held_q;
+  logic req_write_q;
+  logic [REG_ADDR_W-1:0] req_addr_q;
+  logic [REG_DATA_W-1:0] req_wdata_q;
+  logic [REG_STRB_W-1:0] req_wstrb_q;
+  logic req_accept;
+  logic req_done;
+
   // register bus decode
   logic [RegionW-1:0] req_region;
   logic [RegionW-1:0] req_ctx_wide;
@@ -129,15 +138,44 @@ module fme_job
   logic [CreditW-1:0] cpl_credit_q;
   logic fetch_cpl_reserve;
 
-  // register bus to the context regions
-  assign req_region = reg_job_req_addr[REG_ADDR_W-1:CTX_REGION_SHIFT];
+  // events
+  logic cpl_error_q;
+  logic ctu_done_q;
+
+  // A request is taken into a register before it is decoded, so the ready seen by the
+  // register file is a flop and holds no path from its valid.
+  assign job_reg_req_ready = !req_held_q;
+  assign req_accept = reg_job_req_valid && !req_held_q;
+  assign req_done = req_held_q && (!req_in_range || ctx_req_ready[req_ctx]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_held_q <= 1'b0;
+    end else if (req_accept) begin
+      req_held_q <= 1'b1;
+    end else if (req_done) begin
+      req_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_accept) begin
+      req_write_q <= reg_job_req_write;
+      req_addr_q  <= reg_job_req_addr;
+      req_wdata_q <= reg_job_req_wdata;
+      req_wstrb_q <= reg_job_req_wstrb;
+    end
+  end
+
+  // held request to the context regions
+  assign req_region = req_addr_q[REG_ADDR_W-1:CTX_REGION_SHIFT];
   assign req_ctx_wide = req_region - RegionFirst;
   assign req_in_range = (req_region >= RegionFirst) && (32'(req_ctx_wide) < CONTEXTS);
   assign req_ctx = CtxIndexW'(req_ctx_wide);
 
   always_comb begin
     ctx_req_valid = '0;
-    if (reg_job_req_valid && req_in_range) begin
+    if (req_held_q && req_in_range) begin
       ctx_req_valid[req_ctx] = 1'b1;
     end
   end
@@ -149,11 +187,9 @@ module fme_job
     if (!rst_n) begin
       stray_rsp_q <= 1'b0;
     end else begin
-      stray_rsp_q <= reg_job_req_valid && !req_in_range;
+      stray_rsp_q <= req_held_q && !req_in_range;
     end
   end
-
-  assign job_reg_req_ready = req_in_range ? ctx_req_ready[req_ctx] : 1'b1;
 
   always_comb begin
     job_reg_rsp_valid = stray_rsp_q;
@@ -175,10 +211,10 @@ module fme_job
         .clk                     (clk),
         .rst_n                   (rst_n),
         .reg_ctx_req_valid_i     (ctx_req_valid[c]),
-        .reg_ctx_req_write_i     (reg_job_req_write),
-        .reg_ctx_req_offset_i    (reg_job_req_addr[CTX_OFFSET_W-1:0]),
-        .reg_ctx_req_wdata_i     (reg_job_req_wdata),
-        .reg_ctx_req_wstrb_i     (reg_job_req_wstrb),
+        .reg_ctx_req_write_i     (req_write_q),
+        .reg_ctx_req_offset_i    (req_addr_q[CTX_OFFSET_W-1:0]),
+        .reg_ctx_req_wdata_i     (req_wdata_q),
+        .reg_ctx_req_wstrb_i     (req_wstrb_q),
         .ctx_reg_req_ready_o     (ctx_req_ready[c]),
         .ctx_reg_rsp_valid_o     (ctx_rsp_valid[c]),
         .ctx_reg_rsp_rdata_o     (ctx_rsp_rdata[c]),
@@ -361,10 +397,22 @@ module fme_job
   end
 
   // events
-  assign job_reg_cpl_error = cpl_push && (cpl_push_entry.status != STATUS_OK);
+  // The error and CTU pulses leave through flops, one cycle late, because they follow
+  // unit inputs through logic.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_error_q <= 1'b0;
+      ctu_done_q  <= 1'b0;
+    end else begin
+      cpl_error_q <= cpl_push && (cpl_push_entry.status != STATUS_OK);
+      ctu_done_q  <= rw_job_ctu_done_valid && !rw_job_ctu_done_error;
+    end
+  end
+
+  assign job_reg_cpl_error = cpl_error_q;
   assign job_reg_abort_done = |ctx_abort_done;
   assign job_reg_commit_reject = |ctx_commit_reject;
   assign job_busy = |slot_busy;
-  assign job_ctu_done = rw_job_ctu_done_valid && !rw_job_ctu_done_error;
+  assign job_ctu_done = ctu_done_q;
 
 endmodule

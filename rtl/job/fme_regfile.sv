@@ -102,8 +102,12 @@ module fme_regfile
   logic aw_held_q;
   logic [REG_ADDR_W-1:0] aw_addr_q;
   logic aw_fire;
+  logic w_held_q;
+  logic [REG_DATA_W-1:0] w_data_q;
+  logic [REG_STRB_W-1:0] w_strb_q;
   logic w_fire;
   logic w_forward;
+  logic write_done;
   logic bvalid_q;
 
   // read channel
@@ -123,11 +127,10 @@ module fme_regfile
   logic [IrqBits-1:0] irq_event_q;
   logic [IrqBits-1:0] irq_enable_q;
   logic [IrqBits-1:0] irq_status;
+  logic cpl_valid_q;
   logic [CounterCount-1:0][31:0] counter_q;
   logic [CounterCount-1:0] counter_event;
   logic global_write;
-  logic [REG_DATA_W-1:0] w_data;
-  logic [REG_STRB_W-1:0] w_strb;
 
   function automatic logic in_context_region(input logic [REG_ADDR_W-1:0] address);
     return (address >= CTX_REGION_BASE) && ((REG_ADDR_W + 1)'(address) < ContextEnd);
@@ -144,42 +147,44 @@ module fme_regfile
   // valid that idle flops would otherwise raise.
   assign live = rst_n;
 
-  // write address, then data once the target can take it
+  // Write address and data are each held in a register, so neither ready waits on a
+  // valid or on the job unit. The pair leaves once both are held.
   assign s_axil_awready = live && !aw_held_q && !bvalid_q;
   assign aw_fire = s_axil_awvalid && s_axil_awready;
+  assign s_axil_wready = live && !w_held_q && !bvalid_q;
+  assign w_fire = s_axil_wvalid && s_axil_wready;
   assign w_forward = in_context_region(aw_addr_q);
-  assign w_data = s_axil_wdata;
-  assign w_strb = s_axil_wstrb;
 
   // A read goes to the job unit ahead of a write in the same cycle, so it sees the old
   // value.
   assign read_request = ar_held_q && ar_forward && !read_wait_q;
-  assign write_request = aw_held_q && !bvalid_q && w_forward && s_axil_wvalid && !read_request &&
-      !read_wait_q;
-
-  always_comb begin
-    s_axil_wready = 1'b0;
-    if (live && aw_held_q && !bvalid_q) begin
-      s_axil_wready = w_forward ? (write_request && job_reg_req_ready) : 1'b1;
-    end
-  end
-
-  assign w_fire = s_axil_wvalid && s_axil_wready;
-  assign global_write = w_fire && !w_forward;
+  assign write_request = aw_held_q && w_held_q && w_forward && !read_request && !read_wait_q;
+  assign global_write = aw_held_q && w_held_q && !w_forward;
+  assign write_done = global_write || (write_request && job_reg_req_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_held_q <= 1'b0;
       aw_addr_q <= '0;
+      w_held_q  <= 1'b0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
       bvalid_q  <= 1'b0;
     end else begin
       if (aw_fire) begin
         aw_held_q <= 1'b1;
         aw_addr_q <= {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
-      end else if (w_fire) begin
+      end else if (write_done) begin
         aw_held_q <= 1'b0;
       end
       if (w_fire) begin
+        w_held_q <= 1'b1;
+        w_data_q <= s_axil_wdata;
+        w_strb_q <= s_axil_wstrb;
+      end else if (write_done) begin
+        w_held_q <= 1'b0;
+      end
+      if (write_done) begin
         bvalid_q <= 1'b1;
       end else if (s_axil_bready) begin
         bvalid_q <= 1'b0;
@@ -235,11 +240,13 @@ module fme_regfile
   assign reg_job_req_valid = read_request || write_request;
   assign reg_job_req_write = !read_request;
   assign reg_job_req_addr = read_request ? ar_addr_q : aw_addr_q;
-  assign reg_job_req_wdata = w_data;
-  assign reg_job_req_wstrb = w_strb;
+  assign reg_job_req_wdata = w_data_q;
+  assign reg_job_req_wstrb = w_strb_q;
 
   // global register reads
-  assign irq_status = {irq_event_q[3:1], job_reg_cpl_valid};
+  // The interrupt takes the queue's valid through a register, so the line never follows
+  // a job unit output combinationally.
+  assign irq_status = {irq_event_q[3:1], cpl_valid_q};
 
   always_comb begin
     global_rdata = '0;
@@ -282,15 +289,17 @@ module fme_regfile
       enable_q     <= 1'b0;
       irq_event_q  <= '0;
       irq_enable_q <= '0;
+      cpl_valid_q  <= 1'b0;
     end else begin
-      if (global_write && (aw_addr_q == RegCtrl) && w_strb[0]) begin
-        enable_q <= w_data[0];
+      cpl_valid_q <= job_reg_cpl_valid;
+      if (global_write && (aw_addr_q == RegCtrl) && w_strb_q[0]) begin
+        enable_q <= w_data_q[0];
       end
-      if (global_write && (aw_addr_q == RegIrqEnable) && w_strb[0]) begin
-        irq_enable_q <= w_data[IrqBits-1:0];
+      if (global_write && (aw_addr_q == RegIrqEnable) && w_strb_q[0]) begin
+        irq_enable_q <= w_data_q[IrqBits-1:0];
       end
-      if (global_write && (aw_addr_q == RegIrqStatus) && w_strb[0]) begin
-        irq_event_q <= irq_event_q & ~{w_data[IrqBits-1:1], 1'b0};
+      if (global_write && (aw_addr_q == RegIrqStatus) && w_strb_q[0]) begin
+        irq_event_q <= irq_event_q & ~{w_data_q[IrqBits-1:1], 1'b0};
       end
       if (job_reg_cpl_error) begin
         irq_event_q[1] <= 1'b1;
