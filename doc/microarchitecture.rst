@@ -96,7 +96,12 @@ Motion search to temporal classifier to decision
 
 ``me_tc_result`` (``motion_result_t``) carries every CTU's results,
 including CTUs of pictures that search no reference. ``tc_dec_result``
-(``classified_t``) adds the temporal classes. ``ana_dec_result``
+(``classified_t``) carries the tag, searched references and anchors of the
+CTU with its temporal classes. The partition results and the decimated tile
+stay in the classifier's result store, which the decision unit reads through
+``dec_tc_rd_en`` and ``dec_tc_rd_word`` (``result_addr_t``) while it holds
+the CTU. The word (``result_word_t``) arrives on ``tc_dec_rd_data`` one cycle
+after the request and is held until the next one. ``ana_dec_result``
 (``analysis_t``) carries the analysis, with the intra lists already final.
 The decision unit joins the two streams in order.
 
@@ -761,6 +766,12 @@ of the step, one a cycle, from the other bank. Banks alternate across steps
 and across jobs, so the next reference's first patch loads during the last
 step of the current one.
 
+The engines do not read the patch bank directly. A window register holds the
+16 patch rows of the current vertical offset, so each reference sample passes
+a 7-input column select. The window is loaded from the bank's top rows while
+the compute sequencer is idle and at the end of every step, and moves up one
+patch row after the seventh horizontal offset of a row.
+
 ``fme_motion_partition`` masks blocks outside the picture and turns each
 offset's block SADs into candidates for all 169 partitions. 16x16 types are
 formed within a stripe. 32x32 and 64x64 sums span stripes and bands, and
@@ -790,6 +801,7 @@ storage                                kind              size                   
 ``u_partial``                          ``fme_ram_1r1w``  49 x 214               partial sums per offset
 ``window_q``                           flops             23 x 16 x 10           coarse reference window
 ``patch_q``                            flops             2 x 22 x 70 (22) x 10  refinement patches
+``window_q`` (refinement)              flops             16 x 70 (22) x 10      patch rows of the current offset
 ``source_q``                           flops             2 x 16 x 64 (16) x 10  source bands
 ``tracker_q``                          flops             169 x 85               best key and vector per partition
 ``result_q``                           flops             19277                  ``motion_result_t``
@@ -799,12 +811,27 @@ storage                                kind              size                   
 Temporal classifier
 -------------------
 
-``fme_temporal`` holds two ``motion_result_t`` entries in flops and
-classifies them in arrival order. An entry is filled from ``me_tc_result``,
-classified in place, and offered to the decision unit with its 85 flag
-triples. The decision unit keeps its entry until the CTU's last beat is
-formed, so one entry is normally under decision while the other is being
-classified or filled.
+``fme_temporal`` holds two entries and classifies them in arrival order.
+When an entry is free, the classifier copies the waiting ``me_tc_result``
+into its result store, one word a cycle for 45 cycles, and takes the result
+with the last word. The entry's tag, searched references and anchors, and a
+view of the reference-0 vectors it classifies, are registered in the first
+cycle of the copy, so classification starts at once and takes longer than
+the copy. The entry is offered to the decision unit with its 85 flag triples
+once it is both stored and classified. The decision unit keeps its entry
+until the CTU's last beat is formed, so one entry is normally under decision
+while the other is being classified or filled.
+
+===========  ===================================================================
+store word   contents
+===========  ===================================================================
+0 to 20      node 0 to 20, five units of reference 0, then five of reference 1
+21 to 36     raster 8x8 blocks ``4 q`` to ``4 q + 3`` (``q`` = word - 21), both
+             references per block
+37 to 44     decimated tile rows ``2 t`` and ``2 t + 1``
+===========  ===================================================================
+
+Entry 1 starts at store address 45.
 
 Classification is sequenced per CTU.
 
@@ -838,19 +865,23 @@ co-located block at the node centre in raster order, available when the slot
 uses the co-located field. Flags of nodes that are not inside, and of every
 node when reference 0 is not searched, are forced to 0 in s5.
 
-The classifier never stalls once started. ``me_tc_result_ready`` is low only
-while both entries are full. Tables indexed by partition number are padded
-to 256 entries so that no index can read past their end.
+The classifier never stalls once started. ``me_tc_result_ready`` is high in
+the last cycle of a copy, and a copy starts only while an entry is free.
 
-==================  ==========  =============  ==============================
-storage             kind        size           contents
-==================  ==========  =============  ==============================
-``tc_entry_q``      flops       2 x 19277      motion results of two CTUs
-``tc_flags_q``      flops       2 x 85 x 3     temporal flags
-node sums           flops       2 x (16 x 12   reference-0 vector sums of
-                                + 4 x 14       the 16x16, 32x32 and 64x64
-                                + 16)          nodes
-==================  ==========  =============  ==============================
+==================  ================  =============  ==============================
+storage             kind              size           contents
+==================  ================  =============  ==============================
+``u_store``         ``fme_ram_1r1w``  90 x 430       result store of two entries
+``tc_head_q``       flops             2 x 83         tag, searched, anchors
+``tc_view_q``       flops             2 x 3300       reference-0 vectors of the
+                                                     21 upper nodes, 64 blocks,
+                                                     16 neighbours and 64
+                                                     co-located blocks
+``tc_flags_q``      flops             2 x 85 x 3     temporal flags
+node sums           flops             2 x (16 x 12   reference-0 vector sums of
+                                      + 4 x 14       the 16x16, 32x32 and 64x64
+                                      + 16)          nodes
+==================  ================  =============  ==============================
 
 Decision unit
 -------------
@@ -886,6 +917,7 @@ Cost pipeline
 =======  ==============================================================
 stage    work
 =======  ==============================================================
+read     store word of the node
 s1       both references' results for the node's five partitions
 s2       reference choice per unit (smaller valid SAD, reference 0 on a
          tie), distances to the anchor
@@ -899,9 +931,9 @@ s7       stored leaf cost and shortlist mask
 
 The mask is empty without inter data, 2Nx2N only for 8x8, 64x64 and
 homogeneous nodes, and otherwise every type within ``Cmin + (Cmin >> 3)``.
-An 8x8 node reads partition numbers for units 1 to 4 as well, and those
-costs are ignored. Partition and node tables are padded to a power of two so
-that no read passes their end.
+An 8x8 node reads its block's word, which gives unit 0 only. The costs of
+units 1 to 4 are then formed from zeros and ignored. Node tables are padded
+to a power of two so that no read passes their end.
 
 Tree and walk
 ^^^^^^^^^^^^^
@@ -925,9 +957,10 @@ Beats
 
 The emitter forms 16 motion-field beats, 16 decimated-tile beats, the header
 and one beat per leaf, with ``last`` on the final record beat. A request
-register names the next beat, and the beat is formed combinationally from
-the held inputs into an ``fme_skid``, so one beat leaves a cycle while the
-record writer takes them. Motion-field beat ``i`` holds raster blocks
+register names the next beat, and the store word that the beat needs is read
+in the cycle the request is made. The beat is formed combinationally from the
+held word and inputs into an ``fme_skid``, so one beat leaves a cycle while
+the record writer takes them. Motion-field beat ``i`` holds raster blocks
 ``4 i`` to ``4 i + 3``. A block's vector is written only when its 8x8
 partition is valid and its reference searched, else 0.
 

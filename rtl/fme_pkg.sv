@@ -252,10 +252,25 @@ package fme_pkg;
     logic early_termination;
   } temporal_class_t;
 
+  // fields of a motion result that stay beside the result store
   typedef struct packed {
-    motion_result_t                   motion;
+    ctu_tag_t             tag;
+    logic [REF_COUNT-1:0] searched;
+    mv_t [REF_COUNT-1:0]  anchor;
+  } motion_head_t;
+
+  typedef struct packed {
+    motion_head_t                     motion;
     temporal_class_t [NODE_COUNT-1:0] temporal;
   } classified_t;
+
+  // one word of the classifier's result store
+  localparam int RESULT_SLOTS = 10;
+  localparam int RESULT_WORDS = 45;
+  localparam int RESULT_WORD_ADDR_W = 6;
+
+  typedef part_result_t [RESULT_SLOTS-1:0] result_word_t;
+  typedef logic [RESULT_WORD_ADDR_W-1:0] result_addr_t;
 
   // analysis of one CTU
   typedef struct packed {

@@ -167,6 +167,9 @@ module fme_top
   logic                                                   tc_dec_result_valid;
   logic                                                   tc_dec_result_ready;
   classified_t                                            tc_dec_result;
+  logic                                                   dec_tc_rd_en;
+  result_addr_t                                           dec_tc_rd_word;
+  result_word_t                                           tc_dec_rd_data;
   logic                                                   ana_dec_result_valid;
   logic                                                   ana_dec_result_ready;
   analysis_t                                              ana_dec_result;
@@ -519,7 +522,10 @@ module fme_top
       .me_tc_result       (me_tc_result),
       .tc_dec_result_valid(tc_dec_result_valid),
       .tc_dec_result_ready(tc_dec_result_ready),
-      .tc_dec_result      (tc_dec_result)
+      .tc_dec_result      (tc_dec_result),
+      .dec_tc_rd_en       (dec_tc_rd_en),
+      .dec_tc_rd_word     (dec_tc_rd_word),
+      .tc_dec_rd_data     (tc_dec_rd_data)
   );
 
   // decision
@@ -530,6 +536,9 @@ module fme_top
       .tc_dec_result_valid (tc_dec_result_valid),
       .tc_dec_result_ready (tc_dec_result_ready),
       .tc_dec_result       (tc_dec_result),
+      .dec_tc_rd_en        (dec_tc_rd_en),
+      .dec_tc_rd_word      (dec_tc_rd_word),
+      .tc_dec_rd_data      (tc_dec_rd_data),
       .ana_dec_result_valid(ana_dec_result_valid),
       .ana_dec_result_ready(ana_dec_result_ready),
       .ana_dec_result      (ana_dec_result),

@@ -3,16 +3,19 @@ module fme_temporal_checker
   import fme_pkg::*;
   import fme_decision_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           me_tc_result_valid,
-    input logic           me_tc_result_ready,
-    input motion_result_t me_tc_result,
-    input logic           tc_dec_result_valid,
-    input logic           tc_dec_result_ready,
-    input classified_t    tc_dec_result,
-    input logic           tc_valid_s3,
-    input logic           tc_valid_s4
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 me_tc_result_valid,
+    input logic                 me_tc_result_ready,
+    input motion_result_t       me_tc_result,
+    input logic                 tc_dec_result_valid,
+    input logic                 tc_dec_result_ready,
+    input classified_t          tc_dec_result,
+    input logic                 tc_valid_s3,
+    input logic                 tc_valid_s4,
+    input logic                 dec_tc_rd_en,
+    input logic           [1:0] tc_full,
+    input logic           [1:0] tc_stored
 );
 
   logic              checker_in_fire;
@@ -89,6 +92,15 @@ module fme_temporal_checker
   assert property (tc_dec_result_valid |-> checker_flags_ok)
   else $error("temporal: flags of CTU %0d break the class rules", tc_dec_result.motion.tag.index);
 
+  // the result store is read only for a CTU the decision unit holds
+  temporal_store_read_a :
+  assert property (dec_tc_rd_en |-> tc_dec_result_valid)
+  else $error("temporal: result store read without a classified result");
+
+  temporal_stored_full_a :
+  assert property ((tc_stored & ~tc_full) == '0)
+  else $error("temporal: stored entry %b not full %b", tc_stored, tc_full);
+
   temporal_full_c :
   cover property (!me_tc_result_ready);
 
@@ -111,6 +123,9 @@ bind fme_temporal fme_temporal_checker u_fme_temporal_checker (
     .tc_dec_result_ready(tc_dec_result_ready),
     .tc_dec_result(tc_dec_result),
     .tc_valid_s3(tc_valid_s3_q),
-    .tc_valid_s4(tc_valid_s4_q)
+    .tc_valid_s4(tc_valid_s4_q),
+    .dec_tc_rd_en(dec_tc_rd_en),
+    .tc_full(tc_full_q),
+    .tc_stored(tc_stored_q)
 );
 `endif

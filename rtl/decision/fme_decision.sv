@@ -2,18 +2,21 @@ module fme_decision
   import fme_pkg::*;
   import fme_decision_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  slot_t       [SLOT_COUNT-1:0] job_slot_cfg,
-    input  logic                         tc_dec_result_valid,
-    output logic                         tc_dec_result_ready,
-    input  classified_t                  tc_dec_result,
-    input  logic                         ana_dec_result_valid,
-    output logic                         ana_dec_result_ready,
-    input  analysis_t                    ana_dec_result,
-    output logic                         dec_rw_beat_valid,
-    input  logic                         dec_rw_beat_ready,
-    output wr_beat_t                     dec_rw_beat
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  slot_t        [SLOT_COUNT-1:0] job_slot_cfg,
+    input  logic                          tc_dec_result_valid,
+    output logic                          tc_dec_result_ready,
+    input  classified_t                   tc_dec_result,
+    output logic                          dec_tc_rd_en,
+    output result_addr_t                  dec_tc_rd_word,
+    input  result_word_t                  tc_dec_rd_data,
+    input  logic                          ana_dec_result_valid,
+    output logic                          ana_dec_result_ready,
+    input  analysis_t                     ana_dec_result,
+    output logic                          dec_rw_beat_valid,
+    input  logic                          dec_rw_beat_ready,
+    output wr_beat_t                      dec_rw_beat
 );
 
   localparam int ANALYSIS_DEPTH = 2;
@@ -53,6 +56,10 @@ module fme_decision
   logic                                                           tree_decision_done;
   logic            [        INNER_NODE_COUNT-1:0]                 tree_decision_leaf_ok;
   logic                                                           emit_decision_done;
+  logic                                                           cost_decision_rd_en;
+  result_addr_t                                                   cost_decision_rd_word;
+  logic                                                           emit_decision_rd_en;
+  result_addr_t                                                   emit_decision_rd_word;
 
   fme_fifo #(
       .WIDTH($bits(analysis_t)),
@@ -123,11 +130,18 @@ module fme_decision
     end
   end
 
+  // result store reads, the cost pass and the emitter never overlap
+  assign dec_tc_rd_en   = cost_decision_rd_en || emit_decision_rd_en;
+  assign dec_tc_rd_word = cost_decision_rd_en ? cost_decision_rd_word : emit_decision_rd_word;
+
   fme_decision_cost u_cost (
       .clk(clk),
       .rst_n(rst_n),
       .decision_cost_start(decision_state_q == DECISION_LOAD),
       .decision_cost_motion(tc_dec_result.motion),
+      .cost_decision_rd_en(cost_decision_rd_en),
+      .cost_decision_rd_word(cost_decision_rd_word),
+      .decision_cost_rd_data(tc_dec_rd_data),
       .decision_cost_lambda(decision_lambda_q),
       .decision_cost_homogeneous(decision_homogeneous_q),
       .decision_cost_inter(decision_inter_q),
@@ -151,6 +165,9 @@ module fme_decision
       .rst_n(rst_n),
       .decision_emit_start(decision_state_q == DECISION_TREE && tree_decision_done),
       .decision_emit_classified(tc_dec_result),
+      .emit_decision_rd_en(emit_decision_rd_en),
+      .emit_decision_rd_word(emit_decision_rd_word),
+      .decision_emit_rd_data(tc_dec_rd_data),
       .decision_emit_analysis(decision_analysis),
       .decision_emit_slot(decision_slot),
       .decision_emit_inside(decision_inside_q),

@@ -2,19 +2,22 @@ module fme_decision_cost
   import fme_pkg::*;
   import fme_decision_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            decision_cost_start,
-    // Only the partition results, anchors and searched references are read.
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          decision_cost_start,
+    // Only the anchors and searched references are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  motion_result_t                                  decision_cost_motion,
+    input  motion_head_t                                  decision_cost_motion,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [  LAMBDA_W-1:0]                 decision_cost_lambda,
-    input  logic           [NODE_COUNT-1:0]                 decision_cost_homogeneous,
-    input  logic                                            decision_cost_inter,
-    output logic                                            cost_decision_done,
-    output cost_t          [NODE_COUNT-1:0]                 cost_decision_leaf,
-    output logic           [NODE_COUNT-1:0][TYPE_COUNT-1:0] cost_decision_mask
+    output logic                                          cost_decision_rd_en,
+    output result_addr_t                                  cost_decision_rd_word,
+    input  result_word_t                                  decision_cost_rd_data,
+    input  logic         [  LAMBDA_W-1:0]                 decision_cost_lambda,
+    input  logic         [NODE_COUNT-1:0]                 decision_cost_homogeneous,
+    input  logic                                          decision_cost_inter,
+    output logic                                          cost_decision_done,
+    output cost_t        [NODE_COUNT-1:0]                 cost_decision_leaf,
+    output logic         [NODE_COUNT-1:0][TYPE_COUNT-1:0] cost_decision_mask
 );
 
   localparam int RATE_W = 6;
@@ -34,6 +37,13 @@ module fme_decision_cost
   node_t                                         cost_node_q;
   logic                                          cost_issue;
   logic                                          cost_pipe_busy;
+
+  // store read of the node
+  logic                                          cost_valid_r_q;
+  node_t                                         cost_node_r_q;
+  logic                                          cost_quad_r_q;
+  logic         [           1:0]                 cost_position_r_q;
+  node_units_t                                   cost_units;
 
   // stage 1, partition results of the node
   logic                                          cost_valid_s1_q;
@@ -72,7 +82,6 @@ module fme_decision_cost
   cost_t                                         cost_leaf_s6_q;
   logic                                          cost_single_s6_q;
 
-  part_result_t [ REF_COUNT-1:0][ PART_SPAN-1:0] cost_part;
   logic         [ NODE_SPAN-1:0]                 cost_homogeneous;
 
   cost_t        [NODE_COUNT-1:0]                 cost_leaf_q;
@@ -91,18 +100,12 @@ module fme_decision_cost
     return (difference < 0) ? MV_W'(-difference) : MV_W'(difference);
   endfunction
 
-  // tables padded to a power of two, so no read can pass their end
-  always_comb begin
-    for (int reference = 0; reference < REF_COUNT; reference++) begin
-      cost_part[reference][PART_SPAN-1:PART_COUNT] = '0;
-      cost_part[reference][PART_COUNT-1:0] = decision_cost_motion.part[reference];
-    end
-    cost_homogeneous = NODE_SPAN'(decision_cost_homogeneous);
-  end
+  // padded to a power of two, so no read can pass its end
+  assign cost_homogeneous = NODE_SPAN'(decision_cost_homogeneous);
 
   // sequencer
   assign cost_issue = (cost_state_q == COST_RUN);
-  assign cost_pipe_busy = cost_valid_s1_q || cost_valid_s2_q || cost_valid_s3_q ||
+  assign cost_pipe_busy = cost_valid_r_q || cost_valid_s1_q || cost_valid_s2_q || cost_valid_s3_q ||
       cost_valid_s4_q || cost_valid_s5_q || cost_valid_s6_q;
   assign cost_decision_done = (cost_state_q == COST_DRAIN) && !cost_pipe_busy;
 
@@ -137,6 +140,7 @@ module fme_decision_cost
   // valid chain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cost_valid_r_q  <= 1'b0;
       cost_valid_s1_q <= 1'b0;
       cost_valid_s2_q <= 1'b0;
       cost_valid_s3_q <= 1'b0;
@@ -144,7 +148,8 @@ module fme_decision_cost
       cost_valid_s5_q <= 1'b0;
       cost_valid_s6_q <= 1'b0;
     end else begin
-      cost_valid_s1_q <= cost_issue;
+      cost_valid_r_q  <= cost_issue;
+      cost_valid_s1_q <= cost_valid_r_q;
       cost_valid_s2_q <= cost_valid_s1_q;
       cost_valid_s3_q <= cost_valid_s2_q;
       cost_valid_s4_q <= cost_valid_s3_q;
@@ -153,14 +158,26 @@ module fme_decision_cost
     end
   end
 
-  // stage 1
+  // store read
+  assign cost_decision_rd_en   = cost_issue;
+  assign cost_decision_rd_word = node_word(cost_node_q);
+
   always_ff @(posedge clk) begin
     if (cost_issue) begin
-      for (int unit = 0; unit < UNIT_COUNT; unit++) begin
-        cost_part0_s1_q[unit] <= cost_part[0][node_part(cost_node_q, unit)];
-        cost_part1_s1_q[unit] <= cost_part[1][node_part(cost_node_q, unit)];
-      end
-      cost_node_s1_q <= cost_node_q;
+      cost_node_r_q     <= cost_node_q;
+      cost_quad_r_q     <= node_level(cost_node_q) == 2'd3;
+      cost_position_r_q <= node_quad_position(cost_node_q);
+    end
+  end
+
+  // stage 1
+  assign cost_units = word_units(decision_cost_rd_data, cost_quad_r_q, cost_position_r_q);
+
+  always_ff @(posedge clk) begin
+    if (cost_valid_r_q) begin
+      cost_part0_s1_q <= cost_units[0];
+      cost_part1_s1_q <= cost_units[1];
+      cost_node_s1_q  <= cost_node_r_q;
     end
   end
 

@@ -2,24 +2,27 @@ module fme_decision_emit
   import fme_pkg::*;
   import fme_decision_pkg::*;
 (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               decision_emit_start,
-    input  classified_t                                        decision_emit_classified,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                decision_emit_start,
+    input  classified_t                                         decision_emit_classified,
+    output logic                                                emit_decision_rd_en,
+    output result_addr_t                                        emit_decision_rd_word,
+    input  result_word_t                                        decision_emit_rd_data,
     // The decision checker compares the analysis tag, and the header takes a few slot fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  analysis_t                                          decision_emit_analysis,
-    input  slot_t                                              decision_emit_slot,
+    input  analysis_t                                           decision_emit_analysis,
+    input  slot_t                                               decision_emit_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [      NODE_COUNT-1:0]                 decision_emit_inside,
-    input  logic        [      NODE_COUNT-1:0]                 decision_emit_homogeneous,
-    input  logic                                               decision_emit_inter,
-    input  logic        [INNER_NODE_COUNT-1:0]                 decision_emit_leaf_ok,
-    input  logic        [      NODE_COUNT-1:0][TYPE_COUNT-1:0] decision_emit_mask,
-    output logic                                               emit_decision_done,
-    output logic                                               dec_rw_beat_valid,
-    input  logic                                               dec_rw_beat_ready,
-    output wr_beat_t                                           dec_rw_beat
+    input  logic         [      NODE_COUNT-1:0]                 decision_emit_inside,
+    input  logic         [      NODE_COUNT-1:0]                 decision_emit_homogeneous,
+    input  logic                                                decision_emit_inter,
+    input  logic         [INNER_NODE_COUNT-1:0]                 decision_emit_leaf_ok,
+    input  logic         [      NODE_COUNT-1:0][TYPE_COUNT-1:0] decision_emit_mask,
+    output logic                                                emit_decision_done,
+    output logic                                                dec_rw_beat_valid,
+    input  logic                                                dec_rw_beat_ready,
+    output wr_beat_t                                            dec_rw_beat
 );
 
   localparam int LEAF_COUNT_W = 7;
@@ -69,37 +72,42 @@ module fme_decision_emit
     logic [INTRA_LIST-1:0][MODE_W-1:0] intra;
   } node_facts_t;
 
-  emit_state_e                                      emit_state_q;
-  logic           [             3:0]                emit_index_q;
-  logic           [ BLOCK_COUNT-1:0]                emit_start_q;
-  level_t         [ BLOCK_COUNT-1:0]                emit_level_q;
-  logic           [ BLOCK_COUNT-1:0]                emit_remaining_q;
-  logic           [LEAF_COUNT_W-1:0]                emit_leaf_count_q;
-  logic           [  NODE_COUNT-1:0]                emit_leaf_rule;
-  logic           [ BLOCK_COUNT-1:0]                emit_start;
-  level_t         [ BLOCK_COUNT-1:0]                emit_level;
-  block_t                                           emit_next_block;
-  logic           [ BLOCK_COUNT-1:0]                emit_after_next;
-  logic                                             emit_generate;
-  beat_request_t                                    emit_request;
-  logic           [LEAF_COUNT_W-1:0]                emit_popcount;
-  logic           [             3:0]                emit_group_count     [8];
-  node_facts_t    [   NODE_SPAN-1:0]                emit_node_facts;
-  part_result_t   [   REF_COUNT-1:0][PART_SPAN-1:0] emit_part;
+  emit_state_e                              emit_state_q;
+  logic          [                     3:0] emit_index_q;
+  logic          [         BLOCK_COUNT-1:0] emit_start_q;
+  level_t        [         BLOCK_COUNT-1:0] emit_level_q;
+  logic          [         BLOCK_COUNT-1:0] emit_remaining_q;
+  logic          [        LEAF_COUNT_W-1:0] emit_leaf_count_q;
+  logic          [          NODE_COUNT-1:0] emit_leaf_rule;
+  logic          [         BLOCK_COUNT-1:0] emit_start;
+  level_t        [         BLOCK_COUNT-1:0] emit_level;
+  block_t                                   emit_next_block;
+  logic          [         BLOCK_COUNT-1:0] emit_after_next;
+  logic                                     emit_generate;
+  beat_request_t                            emit_request;
+  logic          [        LEAF_COUNT_W-1:0] emit_popcount;
+  logic          [                     3:0] emit_group_count     [8];
+  node_facts_t   [           NODE_SPAN-1:0] emit_node_facts;
+  node_units_t                              emit_units;
+  logic          [$bits(result_word_t)-1:0] emit_rd_bits;
 
-  beat_request_t                                    emit_request_q;
-  logic                                             emit_request_valid_q;
-  logic                                             emit_request_fire;
-  logic                                             emit_skid_ready;
-  wr_beat_t                                         emit_beat;
-  // the co-located vectors and the neighbour snapshot are not written out
+  // A beat's store word already names its quad or tile rows, so the upper index bits
+  // of the held request are not read again.
   /* verilator lint_off UNUSEDSIGNAL */
-  motion_result_t                                   emit_motion;
+  beat_request_t                            emit_request_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     emit_request_valid_q;
+  logic                                     emit_request_fire;
+  logic                                     emit_skid_ready;
+  wr_beat_t                                 emit_beat;
+  // the anchor valid bits are not written out
+  /* verilator lint_off UNUSEDSIGNAL */
+  motion_head_t                             emit_motion;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign emit_motion = decision_emit_classified.motion;
 
-  // tables padded to a power of two, so no read can pass their end
+  // padded to a power of two, so no read can pass its end
   always_comb begin
     emit_node_facts = '0;
     for (int node = 0; node < NODE_COUNT; node++) begin
@@ -107,10 +115,6 @@ module fme_decision_emit
       emit_node_facts[node].temporal  = decision_emit_classified.temporal[node];
       emit_node_facts[node].shortlist = decision_emit_mask[node];
       emit_node_facts[node].intra     = decision_emit_analysis.intra[node];
-    end
-    for (int reference = 0; reference < REF_COUNT; reference++) begin
-      emit_part[reference][PART_SPAN-1:PART_COUNT] = '0;
-      emit_part[reference][PART_COUNT-1:0] = emit_motion.part[reference];
     end
   end
 
@@ -270,45 +274,56 @@ module fme_decision_emit
     end
   end
 
+  // store read of a request
+  // The word of a request arrives with the request register and is held until the next
+  // read, which only a new request makes.
+  assign emit_decision_rd_en = emit_generate && !emit_request.header;
+
+  always_comb begin
+    case (emit_request.kind)
+      BEAT_MFIELD:
+      emit_decision_rd_word = result_addr_t'(RESULT_QUAD_BASE) + result_addr_t'(emit_request.index);
+      BEAT_DEC:
+      emit_decision_rd_word = result_addr_t'(RESULT_TILE_BASE) +
+          result_addr_t'(emit_request.index[3:1]);
+      default: emit_decision_rd_word = node_word(emit_request.node);
+    endcase
+  end
+
   // the request that carries last has been taken
   assign emit_decision_done = emit_request_fire && emit_request_q.last;
 
   // beat formation
+  assign emit_rd_bits = decision_emit_rd_data;
+
   always_comb begin
-    leaf_beat_t       leaf;
-    logic       [2:0] x;
-    logic       [2:0] y;
-    block_t           block;
-    node_t            node;
-    x              = '0;
-    y              = '0;
-    block          = '0;
-    emit_beat      = '0;
-    emit_beat.tag  = emit_motion.tag;
+    leaf_beat_t leaf;
+    node_t      node;
+    emit_beat = '0;
+    emit_beat.tag = emit_motion.tag;
     emit_beat.kind = emit_request_q.kind;
     emit_beat.last = emit_request_q.last;
-    node           = emit_request_q.node;
-    leaf           = '0;
+    node = emit_request_q.node;
+    leaf = '0;
+    emit_units =
+        word_units(decision_emit_rd_data, emit_request_q.level == 2'd3, node_quad_position(node));
 
     if (emit_request_q.kind == BEAT_MFIELD) begin
       for (int entry = 0; entry < 4; entry++) begin
-        x = {emit_request_q.index[0], 2'(entry)};
-        y = emit_request_q.index[3:1];
-        block = block_z(x, y);
         for (int reference = 0; reference < REF_COUNT; reference++) begin
-          if (emit_motion.part[reference][PART_BASE_8+int'(block)].valid &&
+          if (decision_emit_rd_data[REF_COUNT*entry+reference].valid &&
               emit_motion.searched[reference]) begin
             emit_beat.data[64*entry+32*reference+:COMPONENT_W] =
-                COMPONENT_W'(emit_motion.part[reference][PART_BASE_8+int'(block)].mvx);
+                COMPONENT_W'(decision_emit_rd_data[REF_COUNT*entry+reference].mvx);
             emit_beat.data[64*entry+32*reference+COMPONENT_W+:COMPONENT_W] =
-                COMPONENT_W'(emit_motion.part[reference][PART_BASE_8+int'(block)].mvy);
+                COMPONENT_W'(decision_emit_rd_data[REF_COUNT*entry+reference].mvy);
           end
         end
       end
     end else if (emit_request_q.kind == BEAT_DEC) begin
       for (int column = 0; column < DEC_TILE; column++) begin
-        emit_beat.data[COMPONENT_W*column+:COMPONENT_W] =
-            COMPONENT_W'(emit_motion.dec_tile[emit_request_q.index][column]);
+        emit_beat.data[COMPONENT_W*column+:COMPONENT_W] = COMPONENT_W'(emit_rd_bits[
+            DEC_TILE*SAMPLE_W*int'(emit_request_q.index[0])+SAMPLE_W*column+:SAMPLE_W]);
       end
     end else if (emit_request_q.header) begin
       emit_beat.data[7:0]   = 8'(decision_emit_slot.ctx);
@@ -341,15 +356,8 @@ module fme_decision_emit
       if (decision_emit_inter) begin
         for (int unit = 0; unit < UNIT_COUNT; unit++) begin
           if (unit == 0 || emit_request_q.level != 2'd3) begin
-            leaf.unit_fields[unit] = unit_choose(
-              emit_part[0][node_part(
-                node, unit
-              )],
-              emit_part[1][node_part(
-                node, unit
-              )],
-              emit_motion.searched
-            );
+            leaf.unit_fields[unit] =
+                unit_choose(emit_units[0][unit], emit_units[1][unit], emit_motion.searched);
           end
         end
       end

@@ -13,7 +13,6 @@ package fme_decision_pkg;
   localparam int INNER_NODE_COUNT = NODE_BASE_8;
 
   localparam int NODE_SPAN = 2 ** NODE_W;
-  localparam int PART_SPAN = 2 ** PART_W;
 
   typedef logic [NODE_W-1:0] node_t;
   typedef logic [PART_W-1:0] part_t;
@@ -93,6 +92,44 @@ package fme_decision_pkg;
     logic [IN_CTU_W:0] right = {1'b0, IN_CTU_W'(block_x(first)) << 3} + {1'b0, size};
     logic [IN_CTU_W:0] bottom = {1'b0, IN_CTU_W'(block_y(first)) << 3} + {1'b0, size};
     return (right <= {1'b0, width_in}) && (bottom <= {1'b0, height_in});
+  endfunction
+
+  // result store layout
+  // Words 0 to 20 hold the five word_parts of a node above 8x8, reference 0 first. Words 21 to
+  // 36 each hold four 8x8 blocks of one raster row, so that a motion field beat is one
+  // read. Words 37 to 44 hold the decimated tile, two rows a word.
+  localparam int RESULT_QUAD_BASE = NODE_BASE_8;
+  localparam int RESULT_TILE_BASE = NODE_BASE_8 + 16;
+
+  typedef part_result_t [REF_COUNT-1:0][UNIT_COUNT-1:0] node_units_t;
+
+  // Only the position bits of the block number are read, by design.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic result_addr_t node_word(node_t node);
+    block_t z = node_z(node);
+    if (node < node_t'(NODE_BASE_8)) return result_addr_t'(node);
+    return result_addr_t'(RESULT_QUAD_BASE) + result_addr_t'({z[5], z[3], z[1], z[4]});
+  endfunction
+
+  function automatic logic [1:0] node_quad_position(node_t node);
+    block_t z = node_z(node);
+    return {z[2], z[0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // word_parts of a node from its store word, unit 0 alone for an 8x8 block
+  function automatic node_units_t word_units(result_word_t word, logic quad, logic [1:0] position);
+    node_units_t word_parts = '0;
+    for (int reference = 0; reference < REF_COUNT; reference++) begin
+      if (quad) begin
+        word_parts[reference][0] = word[REF_COUNT*int'(position)+reference];
+      end else begin
+        for (int unit = 0; unit < UNIT_COUNT; unit++) begin
+          word_parts[reference][unit] = word[UNIT_COUNT*reference+unit];
+        end
+      end
+    end
+    return word_parts;
   endfunction
 
   // prediction unit as the decision sees it

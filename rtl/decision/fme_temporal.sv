@@ -10,10 +10,15 @@ module fme_temporal
     input  motion_result_t                  me_tc_result,
     output logic                            tc_dec_result_valid,
     input  logic                            tc_dec_result_ready,
-    output classified_t                     tc_dec_result
+    output classified_t                     tc_dec_result,
+    input  logic                            dec_tc_rd_en,
+    input  result_addr_t                    dec_tc_rd_word,
+    output result_word_t                    tc_dec_rd_data
 );
 
   localparam int ENTRY_COUNT = 2;
+  localparam int STORE_DEPTH = ENTRY_COUNT * RESULT_WORDS;
+  localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int LANE_COUNT = 4;
   localparam int SUM16_W = MV_W + 2;
   localparam int SUM32_W = MV_W + 4;
@@ -49,106 +54,145 @@ module fme_temporal
     mv_component_t mvy;
   } neighbour_t;
 
+  // reference 0 vectors the classifier reads, kept in registers because the sums read
+  // every block at once
+  typedef struct packed {
+    vector_t [NODE_BASE_8-1:0] upper;
+    vector_t [BLOCK_COUNT-1:0] block;
+    vector_t [7:0]             left;
+    vector_t [7:0]             above;
+    vector_t [BLOCK_COUNT-1:0] colocated;
+  } view_t;
+
   // entry storage
-  motion_result_t                                  tc_entry_q        [ENTRY_COUNT];
-  temporal_class_t [ NODE_COUNT-1:0]               tc_flags_q        [ENTRY_COUNT];
-  logic            [ENTRY_COUNT-1:0]               tc_full_q;
-  logic            [ENTRY_COUNT-1:0]               tc_classified_q;
-  logic                                            tc_write_ptr_q;
-  logic                                            tc_read_ptr_q;
-  logic                                            tc_classify_ptr_q;
-  logic                                            tc_in_fire;
-  logic                                            tc_out_fire;
-  logic                                            tc_classify_done;
+  motion_head_t                                     tc_head_q         [ENTRY_COUNT];
+  view_t                                            tc_view_q         [ENTRY_COUNT];
+  temporal_class_t [  NODE_COUNT-1:0]               tc_flags_q        [ENTRY_COUNT];
+  logic            [ ENTRY_COUNT-1:0]               tc_full_q;
+  logic            [ ENTRY_COUNT-1:0]               tc_stored_q;
+  logic            [ ENTRY_COUNT-1:0]               tc_classified_q;
+  logic                                             tc_write_ptr_q;
+  logic                                             tc_read_ptr_q;
+  logic                                             tc_classify_ptr_q;
+  logic                                             tc_in_fire;
+  logic                                             tc_in_start;
+  view_t                                            tc_in_view;
+  result_word_t    [RESULT_WORDS-1:0]               tc_in_words;
+
+  // result store
+  logic                                             tc_copy_active_q;
+  result_addr_t                                     tc_copy_word_q;
+  logic                                             tc_copy_last;
+  logic            [STORE_ADDR_W-1:0]               tc_store_wr_addr;
+  logic            [STORE_ADDR_W-1:0]               tc_store_rd_addr;
+  logic                                             tc_out_fire;
+  logic                                             tc_classify_done;
 
   // classifier
-  classify_state_e                                 tc_state_q;
-  node_t                                           tc_node_q;
-  logic            [            3:0]               tc_chunk_q;
-  logic            [            3:0]               tc_chunk_last;
-  logic                                            tc_issue;
-  logic                                            tc_pipe_busy;
-  // The classifier reads reference 0, the tag and a few slot fields only.
+  classify_state_e                                  tc_state_q;
+  node_t                                            tc_node_q;
+  logic            [             3:0]               tc_chunk_q;
+  logic            [             3:0]               tc_chunk_last;
+  logic                                             tc_issue;
+  logic                                             tc_pipe_busy;
+  // The classifier reads the tag, reference 0 and a few slot fields only.
   /* verilator lint_off UNUSEDSIGNAL */
-  motion_result_t                                  tc_motion;
-  slot_t                                           tc_slot;
+  motion_head_t                                     tc_motion;
+  slot_t                                            tc_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  mv_component_t   [BLOCK_COUNT-1:0]               tc_block_x;
-  mv_component_t   [BLOCK_COUNT-1:0]               tc_block_y;
-  part_result_t    [  PART_SPAN-1:0]               tc_part0;
+  view_t                                            tc_view;
+  mv_component_t   [ BLOCK_COUNT-1:0]               tc_block_x;
+  mv_component_t   [ BLOCK_COUNT-1:0]               tc_block_y;
 
   // node sums
-  sum16_t                                          tc_sum16_x_q      [         16];
-  sum16_t                                          tc_sum16_y_q      [         16];
-  sum32_t                                          tc_sum32_x_q      [          4];
-  sum32_t                                          tc_sum32_y_q      [          4];
-  sum64_t                                          tc_sum64_x_q;
-  sum64_t                                          tc_sum64_y_q;
-  sum32_t                                          tc_sum32_x        [          4];
-  sum32_t                                          tc_sum32_y        [          4];
+  sum16_t                                           tc_sum16_x_q      [         16];
+  sum16_t                                           tc_sum16_y_q      [         16];
+  sum32_t                                           tc_sum32_x_q      [          4];
+  sum32_t                                           tc_sum32_y_q      [          4];
+  sum64_t                                           tc_sum64_x_q;
+  sum64_t                                           tc_sum64_y_q;
+  sum32_t                                           tc_sum32_x        [          4];
+  sum32_t                                           tc_sum32_y        [          4];
 
   // stage 1, lane vectors
-  logic                                            tc_valid_s1_q;
-  node_t                                           tc_node_s1_q;
-  logic                                            tc_first_s1_q;
-  logic                                            tc_last_s1_q;
-  scaled_t         [ LANE_COUNT-1:0]               tc_lane_x_s1_q;
-  scaled_t         [ LANE_COUNT-1:0]               tc_lane_y_s1_q;
-  logic            [ LANE_COUNT-1:0]               tc_lane_used_s1_q;
-  scaled_t                                         tc_sum_x_s1_q;
-  scaled_t                                         tc_sum_y_s1_q;
+  logic                                             tc_valid_s1_q;
+  node_t                                            tc_node_s1_q;
+  logic                                             tc_first_s1_q;
+  logic                                             tc_last_s1_q;
+  scaled_t         [  LANE_COUNT-1:0]               tc_lane_x_s1_q;
+  scaled_t         [  LANE_COUNT-1:0]               tc_lane_y_s1_q;
+  logic            [  LANE_COUNT-1:0]               tc_lane_used_s1_q;
+  scaled_t                                          tc_sum_x_s1_q;
+  scaled_t                                          tc_sum_y_s1_q;
 
   // stage 2, absolute deviations
-  logic                                            tc_valid_s2_q;
-  node_t                                           tc_node_s2_q;
-  logic                                            tc_first_s2_q;
-  logic                                            tc_last_s2_q;
-  logic            [ LANE_COUNT-1:0][SCALED_W-1:0] tc_dev_x_s2_q;
-  logic            [ LANE_COUNT-1:0][SCALED_W-1:0] tc_dev_y_s2_q;
+  logic                                             tc_valid_s2_q;
+  node_t                                            tc_node_s2_q;
+  logic                                             tc_first_s2_q;
+  logic                                             tc_last_s2_q;
+  logic            [  LANE_COUNT-1:0][SCALED_W-1:0] tc_dev_x_s2_q;
+  logic            [  LANE_COUNT-1:0][SCALED_W-1:0] tc_dev_y_s2_q;
 
   // stage 3, chunk sums
-  logic                                            tc_valid_s3_q;
-  node_t                                           tc_node_s3_q;
-  logic                                            tc_first_s3_q;
-  logic                                            tc_last_s3_q;
-  deviation_t                                      tc_chunk_x_s3_q;
-  deviation_t                                      tc_chunk_y_s3_q;
+  logic                                             tc_valid_s3_q;
+  node_t                                            tc_node_s3_q;
+  logic                                             tc_first_s3_q;
+  logic                                             tc_last_s3_q;
+  deviation_t                                       tc_chunk_x_s3_q;
+  deviation_t                                       tc_chunk_y_s3_q;
 
   // stage 4, node totals and neighbours
-  deviation_t                                      tc_acc_x_q;
-  deviation_t                                      tc_acc_y_q;
-  deviation_t                                      tc_acc_x;
-  deviation_t                                      tc_acc_y;
-  logic                                            tc_valid_s4_q;
-  node_t                                           tc_node_s4_q;
-  deviation_t                                      tc_dx_s4_q;
-  deviation_t                                      tc_dy_s4_q;
-  vector_t                                         tc_vector_s4_q;
-  neighbour_t      [            2:0]               tc_neighbour_s4_q;
-  vector_t                                         tc_vector;
-  neighbour_t      [            2:0]               tc_neighbour;
-  temporal_class_t                                 tc_class;
+  deviation_t                                       tc_acc_x_q;
+  deviation_t                                       tc_acc_y_q;
+  deviation_t                                       tc_acc_x;
+  deviation_t                                       tc_acc_y;
+  logic                                             tc_valid_s4_q;
+  node_t                                            tc_node_s4_q;
+  deviation_t                                       tc_dx_s4_q;
+  deviation_t                                       tc_dy_s4_q;
+  vector_t                                          tc_vector_s4_q;
+  neighbour_t      [             2:0]               tc_neighbour_s4_q;
+  vector_t                                          tc_vector;
+  neighbour_t      [             2:0]               tc_neighbour;
+  temporal_class_t                                  tc_class;
 
   // entry handshakes
-  assign me_tc_result_ready     = !tc_full_q[tc_write_ptr_q];
-  assign tc_in_fire             = me_tc_result_valid && me_tc_result_ready;
-  assign tc_dec_result_valid    = tc_full_q[tc_read_ptr_q] && tc_classified_q[tc_read_ptr_q];
-  assign tc_out_fire            = tc_dec_result_valid && tc_dec_result_ready;
+  // An entry turns full when its copy into the store starts, so the classifier runs from
+  // the registered view while the words are written. The result is taken from the motion
+  // search with the last word.
+  assign tc_in_start = me_tc_result_valid && !tc_copy_active_q && !tc_full_q[tc_write_ptr_q];
+  assign tc_copy_last = tc_copy_word_q == result_addr_t'(RESULT_WORDS - 1);
+  assign me_tc_result_ready = tc_copy_active_q && tc_copy_last;
+  assign tc_in_fire = me_tc_result_valid && me_tc_result_ready;
+  assign tc_dec_result_valid = tc_full_q[tc_read_ptr_q] && tc_stored_q[tc_read_ptr_q] &&
+      tc_classified_q[tc_read_ptr_q];
+  assign tc_out_fire = tc_dec_result_valid && tc_dec_result_ready;
 
-  assign tc_dec_result.motion   = tc_entry_q[tc_read_ptr_q];
+  assign tc_dec_result.motion = tc_head_q[tc_read_ptr_q];
   assign tc_dec_result.temporal = tc_flags_q[tc_read_ptr_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tc_full_q         <= '0;
+      tc_stored_q       <= '0;
       tc_classified_q   <= '0;
       tc_write_ptr_q    <= 1'b0;
       tc_read_ptr_q     <= 1'b0;
       tc_classify_ptr_q <= 1'b0;
+      tc_copy_active_q  <= 1'b0;
+      tc_copy_word_q    <= '0;
     end else begin
-      if (tc_in_fire) begin
+      if (tc_in_start) begin
         tc_full_q[tc_write_ptr_q] <= 1'b1;
-        tc_write_ptr_q            <= !tc_write_ptr_q;
+        tc_copy_active_q          <= 1'b1;
+        tc_copy_word_q            <= '0;
+      end else if (tc_copy_active_q) begin
+        tc_copy_word_q <= tc_copy_word_q + 1'b1;
+      end
+      if (tc_in_fire) begin
+        tc_stored_q[tc_write_ptr_q] <= 1'b1;
+        tc_write_ptr_q              <= !tc_write_ptr_q;
+        tc_copy_active_q            <= 1'b0;
       end
       if (tc_classify_done) begin
         tc_classified_q[tc_classify_ptr_q] <= 1'b1;
@@ -156,33 +200,97 @@ module fme_temporal
       end
       if (tc_out_fire) begin
         tc_full_q[tc_read_ptr_q]       <= 1'b0;
+        tc_stored_q[tc_read_ptr_q]     <= 1'b0;
         tc_classified_q[tc_read_ptr_q] <= 1'b0;
         tc_read_ptr_q                  <= !tc_read_ptr_q;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (tc_in_fire) begin
-      tc_entry_q[tc_write_ptr_q] <= me_tc_result;
+  // view and store words of an incoming result
+  always_comb begin
+    for (int node = 0; node < NODE_BASE_8; node++) begin
+      tc_in_view.upper[node].mvx = me_tc_result.part[0][node_part(node_t'(node), 0)].mvx;
+      tc_in_view.upper[node].mvy = me_tc_result.part[0][node_part(node_t'(node), 0)].mvy;
+    end
+    for (int z = 0; z < BLOCK_COUNT; z++) begin
+      tc_in_view.block[z].mvx     = me_tc_result.part[0][PART_BASE_8+z].mvx;
+      tc_in_view.block[z].mvy     = me_tc_result.part[0][PART_BASE_8+z].mvy;
+      tc_in_view.colocated[z].mvx = me_tc_result.colmv0[z].mvx;
+      tc_in_view.colocated[z].mvy = me_tc_result.colmv0[z].mvy;
+    end
+    for (int index = 0; index < 8; index++) begin
+      tc_in_view.left[index].mvx  = me_tc_result.nbr.left[0][index].mvx;
+      tc_in_view.left[index].mvy  = me_tc_result.nbr.left[0][index].mvy;
+      tc_in_view.above[index].mvx = me_tc_result.nbr.above[0][index].mvx;
+      tc_in_view.above[index].mvy = me_tc_result.nbr.above[0][index].mvy;
     end
   end
 
-  // entry under classification
-  assign tc_motion = tc_entry_q[tc_classify_ptr_q];
-  assign tc_slot   = job_slot_cfg[tc_motion.tag.slot];
-
-  // Tables indexed by node or partition number are padded to a power of two, so that
-  // no read can pass their end.
   always_comb begin
-    tc_part0[PART_SPAN-1:PART_COUNT] = '0;
-    tc_part0[PART_COUNT-1:0] = tc_motion.part[0];
+    for (int node = 0; node < NODE_BASE_8; node++) begin
+      for (int reference = 0; reference < REF_COUNT; reference++) begin
+        for (int unit = 0; unit < UNIT_COUNT; unit++) begin
+          tc_in_words[node][UNIT_COUNT*reference+unit] =
+              me_tc_result.part[reference][node_part(node_t'(node), unit)];
+        end
+      end
+    end
+    for (int quad = 0; quad < 16; quad++) begin
+      tc_in_words[RESULT_QUAD_BASE+quad][RESULT_SLOTS-1:REF_COUNT*4] = '0;
+      for (int position = 0; position < 4; position++) begin
+        for (int reference = 0; reference < REF_COUNT; reference++) begin
+          tc_in_words[RESULT_QUAD_BASE+quad][REF_COUNT*position+reference] =
+              me_tc_result.part[reference][PART_BASE_8+int'(block_z({quad[0], position[1:0]},
+                                                                    quad[3:1]))];
+        end
+      end
+    end
+    for (int pair = 0; pair < DEC_TILE / 2; pair++) begin
+      tc_in_words[RESULT_TILE_BASE+pair] = result_word_t'(
+          $bits(result_word_t)'({me_tc_result.dec_tile[2*pair+1], me_tc_result.dec_tile[2*pair]}));
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (tc_in_start) begin
+      tc_head_q[tc_write_ptr_q] <= '{
+          tag: me_tc_result.tag,
+          searched: me_tc_result.searched,
+          anchor: me_tc_result.anchor
+      };
+      tc_view_q[tc_write_ptr_q] <= tc_in_view;
+    end
+  end
+
+  // result store, read by the decision unit from the entry it holds
+  assign tc_store_wr_addr = STORE_ADDR_W'(tc_copy_word_q) +
+      (tc_write_ptr_q ? STORE_ADDR_W'(RESULT_WORDS) : '0);
+  assign tc_store_rd_addr = STORE_ADDR_W'(dec_tc_rd_word) +
+      (tc_read_ptr_q ? STORE_ADDR_W'(RESULT_WORDS) : '0);
+
+  fme_ram_1r1w #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH($bits(result_word_t))
+  ) u_store (
+      .clk          (clk),
+      .ram_rd_en_i  (dec_tc_rd_en),
+      .ram_rd_addr_i(tc_store_rd_addr),
+      .ram_rd_data_o(tc_dec_rd_data),
+      .ram_wr_en_i  (tc_copy_active_q),
+      .ram_wr_addr_i(tc_store_wr_addr),
+      .ram_wr_data_i(tc_in_words[tc_copy_word_q])
+  );
+
+  // entry under classification
+  assign tc_motion = tc_head_q[tc_classify_ptr_q];
+  assign tc_view   = tc_view_q[tc_classify_ptr_q];
+  assign tc_slot   = job_slot_cfg[tc_motion.tag.slot];
 
   always_comb begin
     for (int z = 0; z < BLOCK_COUNT; z++) begin
-      tc_block_x[z] = tc_motion.part[0][PART_BASE_8+z].mvx;
-      tc_block_y[z] = tc_motion.part[0][PART_BASE_8+z].mvy;
+      tc_block_x[z] = tc_view.block[z].mvx;
+      tc_block_y[z] = tc_view.block[z].mvy;
     end
   end
 
@@ -367,15 +475,18 @@ module fme_temporal
     logic   [2:0] y;
     logic   [2:0] last;
     logic   [2:0] half;
-    level         = node_level(tc_node_s3_q);
-    first         = node_first_block(tc_node_s3_q);
-    x             = block_x(first);
-    y             = block_y(first);
-    last          = 3'(level_blocks(level) - 1'b1);
-    half          = 3'(level_blocks(level) >> 1);
+    level = node_level(tc_node_s3_q);
+    first = node_first_block(tc_node_s3_q);
+    x     = block_x(first);
+    y     = block_y(first);
+    last  = 3'(level_blocks(level) - 1'b1);
+    half  = 3'(level_blocks(level) >> 1);
 
-    tc_vector.mvx = tc_part0[node_part(tc_node_s3_q, 0)].mvx;
-    tc_vector.mvy = tc_part0[node_part(tc_node_s3_q, 0)].mvy;
+    if (level == 2'd3) begin
+      tc_vector = tc_view.block[node_z(tc_node_s3_q)];
+    end else begin
+      tc_vector = tc_view.upper[5'(tc_node_s3_q)];
+    end
 
     // A1, left of the bottom-left block
     if (x != '0) begin
@@ -384,8 +495,8 @@ module fme_temporal
       tc_neighbour[0].mvy = tc_block_y[block_z(x-1'b1, y+last)];
     end else begin
       tc_neighbour[0].available = (tc_motion.tag.cx != '0);
-      tc_neighbour[0].mvx = tc_motion.nbr.left[0][y+last].mvx;
-      tc_neighbour[0].mvy = tc_motion.nbr.left[0][y+last].mvy;
+      tc_neighbour[0].mvx = tc_view.left[y+last].mvx;
+      tc_neighbour[0].mvy = tc_view.left[y+last].mvy;
     end
 
     // B1, above the top-right block
@@ -395,14 +506,14 @@ module fme_temporal
       tc_neighbour[1].mvy = tc_block_y[block_z(x+last, y-1'b1)];
     end else begin
       tc_neighbour[1].available = (tc_motion.tag.cy != '0);
-      tc_neighbour[1].mvx = tc_motion.nbr.above[0][x+last].mvx;
-      tc_neighbour[1].mvy = tc_motion.nbr.above[0][x+last].mvy;
+      tc_neighbour[1].mvx = tc_view.above[x+last].mvx;
+      tc_neighbour[1].mvy = tc_view.above[x+last].mvy;
     end
 
     // co-located block at the node centre, raster order
     tc_neighbour[2].available = tc_slot.colmv_use;
-    tc_neighbour[2].mvx = tc_motion.colmv0[{y+half, x+half}].mvx;
-    tc_neighbour[2].mvy = tc_motion.colmv0[{y+half, x+half}].mvy;
+    tc_neighbour[2].mvx = tc_view.colocated[{y+half, x+half}].mvx;
+    tc_neighbour[2].mvy = tc_view.colocated[{y+half, x+half}].mvy;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,8 +1,12 @@
 rtl/fme_pkg.sv
+rtl/common/fme_ram_sp.sv
+rtl/common/fme_ram_1r1w.sv
 rtl/common/fme_fifo.sv
 rtl/common/fme_skid.sv
 rtl/checkers/fme_fifo_checker.sv
 rtl/checkers/fme_skid_checker.sv
+rtl/checkers/fme_ram_sp_checker.sv
+rtl/checkers/fme_ram_1r1w_checker.sv
 rtl/checkers/fme_common_binds.sv
 rtl/decision/fme_decision_pkg.sv
 rtl/decision/fme_temporal.sv

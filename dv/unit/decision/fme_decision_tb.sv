@@ -14,6 +14,9 @@ module fme_decision_tb;
   logic                            tc_dec_result_valid;
   logic                            tc_dec_result_ready;
   classified_t                     tc_dec_result;
+  logic                            dec_tc_rd_en;
+  result_addr_t                    dec_tc_rd_word;
+  result_word_t                    tc_dec_rd_data;
   logic                            ana_dec_result_valid;
   logic                            ana_dec_result_ready;
   analysis_t                       ana_dec_result;
@@ -62,7 +65,10 @@ module fme_decision_tb;
       .me_tc_result(me_tc_result),
       .tc_dec_result_valid(tc_dec_result_valid),
       .tc_dec_result_ready(tc_dec_result_ready),
-      .tc_dec_result(tc_dec_result)
+      .tc_dec_result(tc_dec_result),
+      .dec_tc_rd_en(dec_tc_rd_en),
+      .dec_tc_rd_word(dec_tc_rd_word),
+      .tc_dec_rd_data(tc_dec_rd_data)
   );
 
   fme_decision u_decision (
@@ -72,6 +78,9 @@ module fme_decision_tb;
       .tc_dec_result_valid(tc_dec_result_valid),
       .tc_dec_result_ready(tc_dec_result_ready),
       .tc_dec_result(tc_dec_result),
+      .dec_tc_rd_en(dec_tc_rd_en),
+      .dec_tc_rd_word(dec_tc_rd_word),
+      .tc_dec_rd_data(tc_dec_rd_data),
       .ana_dec_result_valid(ana_dec_result_valid),
       .ana_dec_result_ready(ana_dec_result_ready),
       .ana_dec_result(ana_dec_result),
@@ -394,7 +403,9 @@ module fme_decision_tb;
       end else begin
         automatic temporal_class_t [NODE_COUNT-1:0] flags = expected_flags.pop_front();
         automatic motion_result_t motion = expected_motion.pop_front();
-        if (tc_dec_result.motion != motion) begin
+        if (tc_dec_result.motion.tag != motion.tag ||
+            tc_dec_result.motion.searched != motion.searched ||
+            tc_dec_result.motion.anchor != motion.anchor) begin
           $error("classified CTU %0d: motion result changed on the way",
                  tc_dec_result.motion.tag.index);
           errors++;
