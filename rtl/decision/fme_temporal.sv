@@ -65,96 +65,97 @@ module fme_temporal
   } view_t;
 
   // entry storage
-  motion_head_t                                     tc_head_q         [ENTRY_COUNT];
-  view_t                                            tc_view_q         [ENTRY_COUNT];
-  temporal_class_t [  NODE_COUNT-1:0]               tc_flags_q        [ENTRY_COUNT];
-  logic            [ ENTRY_COUNT-1:0]               tc_full_q;
-  logic            [ ENTRY_COUNT-1:0]               tc_stored_q;
-  logic            [ ENTRY_COUNT-1:0]               tc_classified_q;
-  logic                                             tc_write_ptr_q;
-  logic                                             tc_read_ptr_q;
-  logic                                             tc_classify_ptr_q;
-  logic                                             tc_in_fire;
-  logic                                             tc_in_start;
-  view_t                                            tc_in_view;
-  result_word_t    [RESULT_WORDS-1:0]               tc_in_words;
+  motion_head_t                                              tc_head_q         [ENTRY_COUNT];
+  view_t                                                     tc_view_q         [ENTRY_COUNT];
+  temporal_class_t [           NODE_COUNT-1:0]               tc_flags_q        [ENTRY_COUNT];
+  logic            [          ENTRY_COUNT-1:0]               tc_full_q;
+  logic            [          ENTRY_COUNT-1:0]               tc_stored_q;
+  logic            [          ENTRY_COUNT-1:0]               tc_classified_q;
+  logic                                                      tc_write_ptr_q;
+  logic                                                      tc_read_ptr_q;
+  logic                                                      tc_classify_ptr_q;
+  logic                                                      tc_in_fire;
+  logic                                                      tc_in_start;
+  view_t                                                     tc_in_view;
+  result_word_t    [2**RESULT_WORD_ADDR_W-1:0]               tc_in_words;
 
   // result store
-  logic                                             tc_copy_active_q;
-  result_addr_t                                     tc_copy_word_q;
-  logic                                             tc_copy_last;
-  logic            [STORE_ADDR_W-1:0]               tc_store_wr_addr;
-  logic            [STORE_ADDR_W-1:0]               tc_store_rd_addr;
-  logic                                             tc_out_fire;
-  logic                                             tc_classify_done;
+  logic                                                      tc_copy_active_q;
+  result_addr_t                                              tc_copy_word_q;
+  logic                                                      tc_copy_last;
+  logic            [         STORE_ADDR_W-1:0]               tc_store_wr_addr;
+  logic            [         STORE_ADDR_W-1:0]               tc_store_rd_addr;
+  logic                                                      tc_out_fire;
+  logic                                                      tc_classify_done;
 
   // classifier
-  classify_state_e                                  tc_state_q;
-  node_t                                            tc_node_q;
-  logic            [             3:0]               tc_chunk_q;
-  logic            [             3:0]               tc_chunk_last;
-  logic                                             tc_issue;
-  logic                                             tc_pipe_busy;
+  classify_state_e                                           tc_state_q;
+  node_t                                                     tc_node_q;
+  logic            [                      3:0]               tc_chunk_q;
+  logic            [                      3:0]               tc_chunk_last;
+  logic                                                      tc_issue;
+  logic                                                      tc_pipe_busy;
   // The classifier reads the tag, reference 0 and a few slot fields only.
   /* verilator lint_off UNUSEDSIGNAL */
-  motion_head_t                                     tc_motion;
-  slot_t                                            tc_slot;
+  motion_head_t                                              tc_motion;
+  slot_t                                                     tc_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  view_t                                            tc_view;
-  mv_component_t   [ BLOCK_COUNT-1:0]               tc_block_x;
-  mv_component_t   [ BLOCK_COUNT-1:0]               tc_block_y;
+  view_t                                                     tc_view;
+  mv_component_t   [          BLOCK_COUNT-1:0]               tc_block_x;
+  mv_component_t   [          BLOCK_COUNT-1:0]               tc_block_y;
 
   // node sums
-  sum16_t                                           tc_sum16_x_q      [         16];
-  sum16_t                                           tc_sum16_y_q      [         16];
-  sum32_t                                           tc_sum32_x_q      [          4];
-  sum32_t                                           tc_sum32_y_q      [          4];
-  sum64_t                                           tc_sum64_x_q;
-  sum64_t                                           tc_sum64_y_q;
-  sum32_t                                           tc_sum32_x        [          4];
-  sum32_t                                           tc_sum32_y        [          4];
+  sum16_t                                                    tc_sum16_x_q      [         16];
+  sum16_t                                                    tc_sum16_y_q      [         16];
+  sum32_t                                                    tc_sum32_x_q      [          4];
+  sum32_t                                                    tc_sum32_y_q      [          4];
+  sum64_t                                                    tc_sum64_x_q;
+  sum64_t                                                    tc_sum64_y_q;
+  sum32_t                                                    tc_sum32_x        [          4];
+  sum32_t                                                    tc_sum32_y        [          4];
 
   // stage 1, lane vectors
-  logic                                             tc_valid_s1_q;
-  node_t                                            tc_node_s1_q;
-  logic                                             tc_first_s1_q;
-  logic                                             tc_last_s1_q;
-  scaled_t         [  LANE_COUNT-1:0]               tc_lane_x_s1_q;
-  scaled_t         [  LANE_COUNT-1:0]               tc_lane_y_s1_q;
-  logic            [  LANE_COUNT-1:0]               tc_lane_used_s1_q;
-  scaled_t                                          tc_sum_x_s1_q;
-  scaled_t                                          tc_sum_y_s1_q;
+  logic                                                      tc_valid_s1_q;
+  node_t                                                     tc_node_s1_q;
+  logic                                                      tc_first_s1_q;
+  logic                                                      tc_last_s1_q;
+  scaled_t         [           LANE_COUNT-1:0]               tc_lane_x_s1_q;
+  scaled_t         [           LANE_COUNT-1:0]               tc_lane_y_s1_q;
+  logic            [           LANE_COUNT-1:0]               tc_lane_used_s1_q;
+  scaled_t                                                   tc_sum_x_s1_q;
+  scaled_t                                                   tc_sum_y_s1_q;
 
   // stage 2, absolute deviations
-  logic                                             tc_valid_s2_q;
-  node_t                                            tc_node_s2_q;
-  logic                                             tc_first_s2_q;
-  logic                                             tc_last_s2_q;
-  logic            [  LANE_COUNT-1:0][SCALED_W-1:0] tc_dev_x_s2_q;
-  logic            [  LANE_COUNT-1:0][SCALED_W-1:0] tc_dev_y_s2_q;
+  logic                                                      tc_valid_s2_q;
+  node_t                                                     tc_node_s2_q;
+  logic                                                      tc_first_s2_q;
+  logic                                                      tc_last_s2_q;
+  logic            [           LANE_COUNT-1:0][SCALED_W-1:0] tc_dev_x_s2_q;
+  logic            [           LANE_COUNT-1:0][SCALED_W-1:0] tc_dev_y_s2_q;
 
   // stage 3, chunk sums
-  logic                                             tc_valid_s3_q;
-  node_t                                            tc_node_s3_q;
-  logic                                             tc_first_s3_q;
-  logic                                             tc_last_s3_q;
-  deviation_t                                       tc_chunk_x_s3_q;
-  deviation_t                                       tc_chunk_y_s3_q;
+  logic                                                      tc_valid_s3_q;
+  node_t                                                     tc_node_s3_q;
+  logic                                                      tc_first_s3_q;
+  logic                                                      tc_last_s3_q;
+  deviation_t                                                tc_chunk_x_s3_q;
+  deviation_t                                                tc_chunk_y_s3_q;
 
   // stage 4, node totals and neighbours
-  deviation_t                                       tc_acc_x_q;
-  deviation_t                                       tc_acc_y_q;
-  deviation_t                                       tc_acc_x;
-  deviation_t                                       tc_acc_y;
-  logic                                             tc_valid_s4_q;
-  node_t                                            tc_node_s4_q;
-  deviation_t                                       tc_dx_s4_q;
-  deviation_t                                       tc_dy_s4_q;
-  vector_t                                          tc_vector_s4_q;
-  neighbour_t      [             2:0]               tc_neighbour_s4_q;
-  vector_t                                          tc_vector;
-  neighbour_t      [             2:0]               tc_neighbour;
-  temporal_class_t                                  tc_class;
+  deviation_t                                                tc_acc_x_q;
+  deviation_t                                                tc_acc_y_q;
+  deviation_t                                                tc_acc_x;
+  deviation_t                                                tc_acc_y;
+  logic                                                      tc_valid_s4_q;
+  node_t                                                     tc_node_s4_q;
+  deviation_t                                                tc_dx_s4_q;
+  deviation_t                                                tc_dy_s4_q;
+  vector_t                                                   tc_vector_s4_q;
+  neighbour_t      [                      2:0]               tc_neighbour_s4_q;
+  vector_t                                                   tc_vector;
+  vector_t         [                     31:0]               tc_upper;
+  neighbour_t      [                      2:0]               tc_neighbour;
+  temporal_class_t                                           tc_class;
 
   // entry handshakes
   // An entry turns full when its copy into the store starts, so the classifier runs from
@@ -250,6 +251,9 @@ module fme_temporal
       tc_in_words[RESULT_TILE_BASE+pair] = result_word_t'(
           $bits(result_word_t)'({me_tc_result.dec_tile[2*pair+1], me_tc_result.dec_tile[2*pair]}));
     end
+    for (int word = RESULT_WORDS; word < 2 ** RESULT_WORD_ADDR_W; word++) begin
+      tc_in_words[word] = '0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -286,6 +290,9 @@ module fme_temporal
   assign tc_motion = tc_head_q[tc_classify_ptr_q];
   assign tc_view   = tc_view_q[tc_classify_ptr_q];
   assign tc_slot   = job_slot_cfg[tc_motion.tag.slot];
+
+  // padded to a power of two, so no read can pass its end
+  assign tc_upper  = {'0, tc_view.upper};
 
   always_comb begin
     for (int z = 0; z < BLOCK_COUNT; z++) begin
@@ -485,7 +492,7 @@ module fme_temporal
     if (level == 2'd3) begin
       tc_vector = tc_view.block[node_z(tc_node_s3_q)];
     end else begin
-      tc_vector = tc_view.upper[5'(tc_node_s3_q)];
+      tc_vector = tc_upper[5'(tc_node_s3_q)];
     end
 
     // A1, left of the bottom-left block
