@@ -292,7 +292,7 @@ module fme_temporal
   assign tc_slot   = job_slot_cfg[tc_motion.tag.slot];
 
   // padded to a power of two, so no read can pass its end
-  assign tc_upper  = {'0, tc_view.upper};
+  assign tc_upper  = $bits(tc_upper)'(tc_view.upper);
 
   always_comb begin
     for (int z = 0; z < BLOCK_COUNT; z++) begin
