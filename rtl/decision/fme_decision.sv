@@ -134,10 +134,12 @@ module fme_decision
   assign dec_tc_rd_en   = cost_decision_rd_en || emit_decision_rd_en;
   assign dec_tc_rd_word = cost_decision_rd_en ? cost_decision_rd_word : emit_decision_rd_word;
 
+  // The cost pass starts with the join, one cycle ahead of the load state, to cover its
+  // store read. Lambda and the node facts, latched at the join, are first read by stage 4.
   fme_decision_cost u_cost (
       .clk(clk),
       .rst_n(rst_n),
-      .decision_cost_start(decision_state_q == DECISION_LOAD),
+      .decision_cost_start(decision_state_q == DECISION_IDLE && decision_join_valid),
       .decision_cost_motion(tc_dec_result.motion),
       .cost_decision_rd_en(cost_decision_rd_en),
       .cost_decision_rd_word(cost_decision_rd_word),
