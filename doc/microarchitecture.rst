@@ -897,7 +897,8 @@ idle       waits for both inputs, latches per-node homogeneity,
            inside-the-picture flags, inter availability and lambda
 load       one cycle
 cost       ``fme_decision_cost``: leaf cost and shortlist mask of the 85
-           nodes, one node a cycle through seven stages
+           nodes, one node a cycle through a store read and seven stages,
+           started at the join so that the read overlaps the load state
 tree       ``fme_decision_tree``: tree costs of the 21 inner nodes, node
            20 down to 0, four stages
 emit       ``fme_decision_emit``: leaf selection, leaf count, then the
