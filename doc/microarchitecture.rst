@@ -766,12 +766,6 @@ of the step, one a cycle, from the other bank. Banks alternate across steps
 and across jobs, so the next reference's first patch loads during the last
 step of the current one.
 
-The engines do not read the patch bank directly. A window register holds the
-16 patch rows of the current vertical offset, so each reference sample passes
-a 7-input column select. The window is loaded from the bank's top rows while
-the compute sequencer is idle and at the end of every step, and moves up one
-patch row after the seventh horizontal offset of a row.
-
 ``fme_motion_partition`` masks blocks outside the picture and turns each
 offset's block SADs into candidates for all 169 partitions. 16x16 types are
 formed within a stripe. 32x32 and 64x64 sums span stripes and bands, and
@@ -801,7 +795,6 @@ storage                                kind              size                   
 ``u_partial``                          ``fme_ram_1r1w``  49 x 214               partial sums per offset
 ``window_q``                           flops             23 x 16 x 10           coarse reference window
 ``patch_q``                            flops             2 x 22 x 70 (22) x 10  refinement patches
-``window_q`` (refinement)              flops             16 x 70 (22) x 10      patch rows of the current offset
 ``source_q``                           flops             2 x 16 x 64 (16) x 10  source bands
 ``tracker_q``                          flops             169 x 85               best key and vector per partition
 ``result_q``                           flops             19277                  ``motion_result_t``

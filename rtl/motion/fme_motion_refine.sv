@@ -45,7 +45,6 @@ module fme_motion_refine
   typedef logic signed [FULL_COORD_W-1:0] full_coord_t;
   typedef logic [PATCH_ROWS-1:0][PATCH_COLUMNS-1:0][SAMPLE_W-1:0] patch_t;
   typedef logic [DEC_TILE-1:0][SOURCE_COLUMNS-1:0][SAMPLE_W-1:0] source_band_t;
-  typedef logic [DEC_TILE-1:0][PATCH_COLUMNS-1:0][SAMPLE_W-1:0] window_t;
 
   typedef struct packed {
     logic [1:0] predictor;
@@ -116,10 +115,6 @@ module fme_motion_refine
 
   patch_t [1:0] patch_q;
   source_band_t [1:0] source_q;
-  window_t window_q;
-  logic window_load;
-  logic window_advance;
-  logic window_bank;
   logic [1:0] bank_full_q;
 
   // compute sequencer
@@ -350,34 +345,14 @@ module fme_motion_refine
   assign launch_meta.vector_y = compute_predictor_y_q[compute_step_q.predictor] +
       mv_component_t'(compute_offset_y_q) - mv_component_t'(REFINE_RADIUS);
 
-  // row window of the current vertical offset
-  // The engines read this 16-row window rather than the patch, which cuts the select in
-  // front of each reference sample from 98 inputs to 7.
-  assign window_load = !compute_active_q || compute_step_end;
-  assign window_advance = compute_active_q && !compute_step_end &&
-      (compute_offset_x_q == 3'(2 * REFINE_RADIUS));
-  assign window_bank = compute_step_end ? !compute_bank_q : compute_bank_q;
-
-  always_ff @(posedge clk) begin
-    if (window_load) begin
-      for (int i = 0; i < DEC_TILE; i++) begin
-        window_q[i] <= patch_q[window_bank][i];
-      end
-    end else if (window_advance) begin
-      for (int i = 0; i < DEC_TILE - 1; i++) begin
-        window_q[i] <= window_q[i+1];
-      end
-      window_q[DEC_TILE-1] <= patch_q[compute_bank_q][int'(compute_offset_y_q)+DEC_TILE];
-    end
-  end
-
   // shared engines, one 16-column stripe each
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       for (int i = 0; i < DEC_TILE; i++) begin
         for (int j = 0; j < DEC_TILE; j++) begin
           refine_engine_reference[e][i][j] =
-              window_q[i][((ENGINES > 1) ? e * DEC_TILE : 0) + int'(compute_offset_x_q) + j];
+              patch_q[compute_bank_q][int'(compute_offset_y_q) + i]
+                     [((ENGINES > 1) ? e * DEC_TILE : 0) + int'(compute_offset_x_q) + j];
           refine_engine_source[e][i][j] =
               source_q[compute_bank_q][i][((ENGINES > 1) ? e * DEC_TILE : 0) + j];
         end
