@@ -859,7 +859,9 @@ uses the co-located field. Flags of nodes that are not inside, and of every
 node when reference 0 is not searched, are forced to 0 in s5.
 
 The classifier never stalls once started. ``me_tc_result_ready`` is high in
-the last cycle of a copy, and a copy starts only while an entry is free.
+the last cycle of a copy, and a copy starts only while an entry is free. The
+copy's word select and the upper-node vector table are padded to a power of
+two so that no index can read past their end.
 
 ==================  ================  =============  ==============================
 storage             kind              size           contents
