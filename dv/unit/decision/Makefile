@@ -1,9 +1,11 @@
-# Run from the repository root: make -f dv/unit/decision/Makefile [test|lint|elab|mutants]
+# make -C dv/unit/decision [test|lint|elab|mutants], or make -f dv/unit/decision/Makefile from
+# the repository root. Recipes run in the root, so paths below are relative to it.
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 MAKEFLAGS += --no-builtin-rules --no-print-directory
 
-include tools/tools.mk
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+include $(ROOT)/tools/tools.mk
 
 UNIT_DIR  := dv/unit/decision
 BUILD_DIR ?= build/decision
@@ -27,8 +29,8 @@ SLANG     ?= slang
 all: lint elab test test-compiled
 
 # one simulation a seed, passing only on the testbench's own PASS line
-test: | $(BUILD_DIR)
-	@failed=0; \
+test:
+	@cd $(ROOT) && mkdir -p $(BUILD_DIR) && failed=0; \
 	for seed in $(SEEDS); do \
 	  log=$(BUILD_DIR)/seed_$$seed.log; \
 	  if $(call SIM_RUN,$(TB_LIST),$(TB_TOP),$$seed,+pictures=$(PICTURES)) >$$log 2>&1 && \
@@ -44,10 +46,10 @@ test: | $(BUILD_DIR)
 COMPILED_DIR := $(BUILD_DIR)/compiled
 COMPILED_BIN := $(call SIM_VERILATE_BIN,$(TB_TOP),$(COMPILED_DIR))
 
-test-compiled: | $(BUILD_DIR)
-	@mkdir -p $(COMPILED_DIR)
-	$(call SIM_VERILATE,$(TB_LIST),$(TB_TOP),$(COMPILED_DIR)) >$(COMPILED_DIR)/build.log 2>&1
-	@failed=0; \
+test-compiled:
+	@cd $(ROOT) && mkdir -p $(COMPILED_DIR)
+	cd $(ROOT) && $(call SIM_VERILATE,$(TB_LIST),$(TB_TOP),$(COMPILED_DIR)) >$(COMPILED_DIR)/build.log 2>&1
+	@cd $(ROOT) && failed=0; \
 	for seed in $(SEEDS); do \
 	  log=$(COMPILED_DIR)/seed_$$seed.log; \
 	  if $(COMPILED_BIN) +verilator+seed+$$seed +pictures=$(PICTURES) >$$log 2>&1 && \
@@ -63,20 +65,20 @@ test-compiled: | $(BUILD_DIR)
 # writes coverage files without counts.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 
-coverage: | $(BUILD_DIR)
-	@mkdir -p $(COVERAGE_DIR)
-	$(VERILATOR) $(SIM_VERILATE_FLAGS) --coverage-line --Mdir $(COVERAGE_DIR) -f $(TB_LIST) \
+coverage:
+	@cd $(ROOT) && mkdir -p $(COVERAGE_DIR)
+	cd $(ROOT) && $(VERILATOR) $(SIM_VERILATE_FLAGS) --coverage-line --Mdir $(COVERAGE_DIR) -f $(TB_LIST) \
 	  --top-module $(TB_TOP) >$(COVERAGE_DIR)/build.log 2>&1
-	@for seed in $(SEEDS); do \
+	@cd $(ROOT) && for seed in $(SEEDS); do \
 	  $(COVERAGE_DIR)/V$(TB_TOP) +verilator+seed+$$seed +pictures=$(PICTURES) \
 	    +verilator+coverage+file+$(COVERAGE_DIR)/seed_$$seed.dat >$(COVERAGE_DIR)/seed_$$seed.log 2>&1; \
 	  grep -q '^PASS' $(COVERAGE_DIR)/seed_$$seed.log; \
 	done
-	verilator_coverage --annotate $(COVERAGE_DIR)/annotate --annotate-min 1 \
+	cd $(ROOT) && verilator_coverage --annotate $(COVERAGE_DIR)/annotate --annotate-min 1 \
 	  $(SEEDS:%=$(COVERAGE_DIR)/seed_%.dat) | tee $(COVERAGE_DIR)/summary.txt
 
-lint: | $(BUILD_DIR)
-	@for top in $(LINT_TOPS); do \
+lint:
+	@cd $(ROOT) && mkdir -p $(BUILD_DIR) && for top in $(LINT_TOPS); do \
 	  echo "lint: verilator $$top"; \
 	  $(VERILATOR) --lint-only -Wall $(UNIT_DIR)/lint.vlt -f $(LINT_LIST) --top-module $$top \
 	    2>&1 | tee $(BUILD_DIR)/lint-verilator-$$top.log; \
@@ -85,16 +87,16 @@ lint: | $(BUILD_DIR)
 	done
 
 # synthesis lint, chip rules and no latches
-elab: | $(BUILD_DIR)
-	@for top in $(LINT_TOPS); do \
+elab:
+	@cd $(ROOT) && mkdir -p $(BUILD_DIR) && for top in $(LINT_TOPS); do \
 	  echo "elab: $$top"; \
 	  $(call SYN_LINT,$(ELAB_LIST),$$top) 2>&1 | tee $(BUILD_DIR)/elab-$$top.log; \
 	done
 
 # Every row of the table is a deliberate test bug, applied to a copy of one file.
 # A mutant counts as killed only when the simulation fails; a build error is not a kill.
-mutants: | $(BUILD_DIR)
-	@survived=0; broken=0; \
+mutants:
+	@cd $(ROOT) && mkdir -p $(BUILD_DIR) && survived=0; broken=0; \
 	while IFS=$$'\t' read -r id file original replacement; do \
 	  case "$$id" in ''|'#'*) continue ;; esac; \
 	  dir=$(BUILD_DIR)/mutants/$$id; mkdir -p $$dir; \
@@ -114,8 +116,5 @@ mutants: | $(BUILD_DIR)
 	done <$(MUTANTS); \
 	exit $$((survived | broken))
 
-$(BUILD_DIR):
-	mkdir -p $@
-
 clean:
-	rm -rf $(BUILD_DIR)
+	cd $(ROOT) && rm -rf $(BUILD_DIR)
