@@ -1,5 +1,6 @@
 rtl/checkers/fme_analysis_checker.sv
 rtl/checkers/fme_axi_manager_checker.sv
+rtl/checkers/fme_cover_timing.sv
 rtl/checkers/fme_decision_checker.sv
 rtl/checkers/fme_direction_checker.sv
 rtl/checkers/fme_fifo_checker.sv
@@ -16,6 +17,7 @@ rtl/checkers/fme_temporal_checker.sv
 rtl/checkers/fme_window_checker.sv
 rtl/checkers/fme_window_walker_checker.sv
 rtl/checkers/fme_common_binds.sv
+rtl/checkers/fme_cover_binds.sv
 rtl/checkers/fme_datapath_binds.sv
 rtl/checkers/fme_job_binds.sv
 rtl/checkers/fme_motion_binds.sv
