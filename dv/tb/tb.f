@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/fme_tb_pkg.sv
 dv/tb/fme_tb_axi_mem.sv
 dv/tb/tb_fme.sv

@@ -859,6 +859,7 @@ module tb_fme;
     picture.ctus_done = 0;
     picture.completed = 1'b0;
     pictures[picture_key(ctx, poc)] = picture;
+    timing_note_picture(ctx, poc, descriptor, src, out, picture.ctus);
     pictures_outstanding++;
     if (first_picture == "") first_picture = picture_key(ctx, poc);
     lift_read_fence(ctx);
@@ -983,7 +984,7 @@ module tb_fme;
         "counters": ok &= numbers.size() == 0;
         "slverr_once": ok &= numbers.size() == 2;
         "end":    ok &= numbers.size() == 0;
-        default:  ok = 1'b0;
+        default:  ok = timing_arity(command, numbers.size());
       endcase
       if (ok && command inside {"cfg", "qp", "commit", "ring", "submit", "wait", "abort", "notified", "abort_done", "span"})
         ok = numbers[0] >= 0 && numbers[0] < BUILD_CONTEXTS;
@@ -1068,7 +1069,7 @@ module tb_fme;
           read_error_once_hi.push_back(addr_t'(numbers[1]));
         end
         "end": ended = 1'b1;
-        default: ;
+        default: timing_run(command, numbers);
       endcase
     end
   endtask
@@ -1386,6 +1387,8 @@ module tb_fme;
     end
   endfunction
 
+`include "fme_tb_timing.svh"
+
   // main sequence
   initial begin
     int value;
@@ -1462,6 +1465,7 @@ module tb_fme;
 
     final_checks();
     print_measures();
+    timing_report();
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "testbench checks failed");
     $finish;
