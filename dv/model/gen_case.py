@@ -22,10 +22,11 @@ DEFAULTS = {
     "crafted_colmv": False, "qp_rows": {}, "malformed": [], "supply_all": False,
     "doorbell": "together", "commit": True, "replaced": False, "abort": False, "expect": None,
     "read_error": None, "hold_completions": 0,
+    "dummy_commit": False, "steer": [], "steer_last": None, "doorbell_in_abort": False, "after_notify": False,
 }
 
 CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps",
-               "same_as", "first_poc"}
+               "same_as", "first_poc", "retune", "host_lines"}
 PHASE_FIELDS = set()
 
 
@@ -170,6 +171,8 @@ def context_program(fields, phases, layout, rng, scratch):
     poc = fields.get("first_poc", 0)
     doorbell = fields["doorbell"]
     replaced_pending = False
+    abort_kept_pending = False
+    previous_phase = []
     commits = 0
     for number, phase in enumerate(phases):
         planes, motion = make_pictures(phase, scratch)
@@ -177,6 +180,9 @@ def context_program(fields, phases, layout, rng, scratch):
         geometry = model.Geometry(width, height)
         rx, ry = phase["range"]
         lines = setup if number == 0 else program
+        if phase["after_notify"] and previous_phase:
+            # the retune is staged once the previous epoch is bound
+            program.append(f"notified {ctx} {previous_phase[0]['poc']}")
         if number == 0 or phase["commit"]:
             cfg = {"width": width, "height": height, "refs": phase["refs"], "range_x": rx, "range_y": ry,
                    "thr_h": phase["thr_h"], "thr_v": phase["thr_v"]}
@@ -189,9 +195,20 @@ def context_program(fields, phases, layout, rng, scratch):
             for qp, row in sorted(rows.items()):
                 lines.append(f"qp {ctx} {qp} {row[0]} {row[1]} 0x{row[2]:x}")
                 operations.append({"op": "qp", "ctx": ctx, "qp": qp, "row": row})
-            lines.append(f"commit {ctx}")
-            operations.append({"op": "commit", "ctx": ctx})
-            commits += 1
+            if phase["dummy_commit"]:
+                # same register traffic as a commit, to an unmapped context offset
+                lines.append(f"write 0x{0x1000 + 0x400 * ctx + 0x2C:x} 0x1")
+            elif phase["steer"]:
+                # commits and table writes timed against the previous phase's pictures
+                qp, row = sorted(rows.items())[0]
+                for k, offset in enumerate(phase["steer"]):
+                    lines.append(f"steer_commit {ctx} {previous_phase[k]['poc']} {offset} 1")
+                    operations.append({"op": "commit", "ctx": ctx})
+                    commits += 1
+            else:
+                lines.append(f"commit {ctx}")
+                operations.append({"op": "commit", "ctx": ctx})
+                commits += 1
         if replaced_pending:
             # the replaced epoch's pictures reach dispatch only after this commit
             operations.append({"op": "dispatch", "ctx": ctx})
@@ -265,26 +282,54 @@ def context_program(fields, phases, layout, rng, scratch):
             if phase["replaced"]:
                 operation["deferred"] = True
             operations.append(operation)
+            if phase["steer_last"] and k + 1 == len(planes):
+                # a commit or a table write of the same row, timed against this descriptor's landing
+                kind, offset = phase["steer_last"][:2]
+                qp = entry["qp"]
+                row = tuple(phase["qp_rows"].get(str(qp), (phase["thr_homogeneous"], phase["thr_flat"],
+                                                           phase["lambda"])))
+                if kind == "table":
+                    # an optional third value replaces thr_homogeneous, for the next commit to pick up
+                    if len(phase["steer_last"]) > 2:
+                        row = (phase["steer_last"][2],) + row[1:]
+                    program.append(f"steer_table {ctx} {poc} {offset} 2 {qp} {row[0]} {row[1]} 0x{row[2]:x}")
+                    operations.append({"op": "qp", "ctx": ctx, "qp": qp, "row": row})
+                else:
+                    program.append(f"steer_commit {ctx} {poc} {offset} 2")
+                    operations.append({"op": "commit", "ctx": ctx})
+                    commits += 1
             if doorbell == "after_completion":
                 program.append(("wait", ctx, poc))
             poc += 1
+        if abort_kept_pending:
+            program.append(f"abort_kept {ctx}")
+            abort_kept_pending = False
         if phase["replaced"]:
             replaced_pending = True
         if phase["abort"]:
             program.append(f"notified {ctx} {phase_pictures[0]['poc']}")
             program.append(f"abort {ctx}")
-            program.append(f"abort_done {ctx}")
+            if phase["doorbell_in_abort"]:
+                # the next phase rings its doorbell while the abort is pending
+                abort_kept_pending = True
+            else:
+                program.append(f"abort_done {ctx}")
         last_phase = number + 1 == len(phases)
-        if doorbell != "after_completion" and (phase["abort"] or last_phase or
-                                               (fields.get("wait_between_phases", True) and not phase["replaced"])):
+        abort_waits = phase["abort"] and not phase["doorbell_in_abort"]
+        if doorbell != "after_completion" and (abort_waits or last_phase or
+                                               (fields.get("wait_between_phases", True) and not phase["replaced"]
+                                                and not phase["doorbell_in_abort"])):
             # the host leaves the completion queue alone for a while, so it fills
             if phase["hold_completions"]:
                 program.append(f"idle {phase['hold_completions']}")
             program.extend(("wait", ctx, p["poc"]) for p in pictures if not p.get("waited"))
             for p in pictures:
                 p["waited"] = True
+        previous_phase = phase_pictures
     if replaced_pending:
         raise ValueError("a replaced phase must be followed by a phase that commits again")
+    if abort_kept_pending:
+        raise ValueError("an abort with a kept doorbell must be followed by a phase")
     if cursor > 1 << 40:
         raise ValueError(f"memory layout ends at 0x{cursor:x}, past the 40-bit address space")
     setup.insert(1, f"span {ctx} 0x{ring_base:x} 0x{cursor - 1:x}")
@@ -347,6 +392,7 @@ def build(case, programs, out_dir, check, write=True):
     for program in contexts:
         final_host.extend(program["setup"])
     final_host.append("enable")
+    final_host.extend(case.get("host_lines", []))
     if case.get("schedule", "sequential") == "parallel" and len(contexts) > 1:
         final_host.append("parallel")
         for program in contexts:
@@ -418,6 +464,8 @@ def build(case, programs, out_dir, check, write=True):
         "memory_beats": len(memory),
         "expected_beats": len(beats),
     }
+    if case.get("retune"):
+        info["retune"] = " ".join(str(v) for v in case["retune"])
 
     search = []
     for picture in modelled:
