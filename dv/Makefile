@@ -68,8 +68,9 @@ VERILATE_EXTRA ?= --x-initial unique
 .NOTPARALLEL:
 
 .PHONY: mutant-top test test-full perf perf-build perf-steps generate verilate sims unit summary clean-results
+.PHONY: timing timing-steps
 
-test: clean-results generate verilate sims perf-steps unit summary
+test: clean-results generate verilate sims perf-steps timing-steps unit summary
 
 test-full:
 	@$(MAKE) test CASES="$(FULL_CASES)"
@@ -129,6 +130,8 @@ sims:
 	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(case) +seed=$(SEED) $(CASE_ARGS_$(case));))
 	@cd $(ROOT) && $(STEP) small-$(IRQ_CASE)-irq $(TESTS_DIR)/$(IRQ_CASE)/small-irq.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,small) +case=$(TESTS_DIR)/$(IRQ_CASE) +seed=$(SEED) +irq +notify_ready=30
+	@cd $(ROOT) && $(STEP) large-$(IRQ_CASE)-irq $(TESTS_DIR)/$(IRQ_CASE)/large-irq.log tb $(STEP_LIMIT) \
+	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(IRQ_CASE) +seed=$(SEED) +irq +notify_ready=30
 	@cd $(ROOT) && $(STEP) large-$(RESET_CASE)-reset $(TESTS_DIR)/$(RESET_CASE)/large-reset.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RESET_CASE) +seed=$(SEED) \
 	  +reset_at=$(RESET_AT) +reset_cycles=$(RESET_CYCLES)
@@ -146,6 +149,42 @@ sims:
 	  $(TESTS_DIR)/$(RANDOM_STATE_CASE)/event-small-random-state.log tb $(STEP_LIMIT) \
 	  $(call SIM_RUN,$(call sim_lists,small),$(TB_TOP),$(SEED), \
 	    $(call SIM_RANDOM_STATE,$(SEED),$(TOP_small)) $(DEFINES_small) +case=$(TESTS_DIR)/$(RANDOM_STATE_CASE) +seed=$(SEED))
+
+# Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
+# reference, the same case without the retune, with the memory and notify port held to fixed
+# timing, so the two runs differ only by the retune.
+TIMING_PAIRS ?= retune_range retune_geometry
+TIMING_PAIR_BUILDS ?= $(BUILDS)
+TIMING_CASES ?= same_cycle_registers commit_at_dispatch commit_at_retire doorbell_in_abort
+TIMING_FIXED ?= +latency=40 +notify_ready=100 +ar_ready=100 +aw_ready=100 +w_ready=100 +r_gap=0 +r_switch=0 +b_delay=0
+TIMING_COVERS_same_cycle_registers ?= cov_w1c_with_event,cov_pop_at_post,cov_partial_strobe
+TIMING_COVERS_commit_at_dispatch   ?= cov_commit_at_dispatch_check,cov_table_write_at_dispatch_read
+TIMING_COVERS_commit_at_retire     ?= cov_commit_at_last_ctu_retire
+TIMING_COVERS_doorbell_in_abort    ?= cov_doorbell_during_abort
+# the steered writes need the descriptor read to land after the host has sent its address
+CASE_ARGS_commit_at_dispatch ?= +latency=40
+CASE_ARGS_doorbell_in_abort  ?= +latency=200
+
+timing: clean-results verilate timing-steps summary
+
+# the retunes at the small build take about five minutes, so test runs them at the large build only
+test: TIMING_PAIR_BUILDS = large
+
+timing-steps:
+	@cd $(ROOT) && $(foreach case,$(TIMING_CASES) $(TIMING_PAIRS) $(addsuffix _ref,$(TIMING_PAIRS)), \
+	  $(call gen_step,$(case));) true
+	@cd $(ROOT) && $(foreach build,$(BUILDS),$(foreach case,$(TIMING_CASES), \
+	  $(STEP) $(build)-$(case) $(TESTS_DIR)/$(case)/$(build).log tb $(STEP_LIMIT) \
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(case) +seed=$(SEED) $(CASE_ARGS_$(case)) \
+	    +require_cover=$(TIMING_COVERS_$(case));))
+	@cd $(ROOT) && $(foreach build,$(TIMING_PAIR_BUILDS),$(foreach pair,$(TIMING_PAIRS), \
+	  $(STEP) $(build)-$(pair)_ref $(TESTS_DIR)/$(pair)_ref/$(build).log tb $(STEP_LIMIT) \
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(pair)_ref +seed=$(SEED) $(TIMING_FIXED) \
+	    +timing_out=$(TESTS_DIR)/$(pair)_ref/starts-$(build).txt; \
+	  MEASURE_TARGET="make -C dv timing, $(build) build" \
+	  $(STEP) $(build)-$(pair) $(TESTS_DIR)/$(pair)/$(build).log tb $(STEP_LIMIT) \
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(pair) +seed=$(SEED) $(TIMING_FIXED) \
+	    +timing_ref=$(TESTS_DIR)/$(pair)_ref/starts-$(build).txt;))
 
 unit:
 	@cd $(ROOT) && $(foreach dir,$(UNIT_DIRS), \
