@@ -204,6 +204,27 @@ one, and the first binding after reset, start a new *geometry*. The first
 picture dispatched under a new geometry searches no reference and uses no
 co-located field.
 
+Reconfiguration cost
+^^^^^^^^^^^^^^^^^^^^
+
+A staged reconfiguration costs its own context at most 64 cycles and the other
+contexts none. Both figures compare two runs of one case with a fixed memory
+latency and with every ready signal of the environment held high. In the
+reference run software writes the same configuration registers and writes an
+unmapped context offset where the other run commits, so the two runs differ
+only by the retune. A CTU starts in the cycle of the first read burst of its
+source tile (read ID 1).
+
+=============  ===========================================================  =====
+figure         definition                                                   limit
+=============  ===========================================================  =====
+own cost       start of the first CTU of the first picture of the new       64
+               epoch, less the start of the same CTU in the reference run
+other cost     largest delay, against the reference run, of a CTU of        0
+               another context that starts in the reference run before
+               that first CTU
+=============  ===========================================================  =====
+
 Descriptor
 ----------
 
@@ -386,11 +407,19 @@ code    status        meaning
 Requests that meet
 ------------------
 
+A register write takes effect in the cycle of its W handshake. A CTU retires
+in the cycle in which the record writer reports to the job unit that its last
+write is acknowledged, a few cycles after the write response of its last
+record burst. Dispatch checks happen in the select cycle of the dispatch
+pipeline (Microarchitecture, section Dispatch).
+
 ====================================================  =========================
 case                                                  outcome
 ====================================================  =========================
 commit in the cycle of a dispatch check               the check sees the state
                                                       before the commit
+commit in the cycle the context's last CTU retires    the commit is staged and
+                                                      the next picture binds it
 second commit before binding                          new epoch replaces the
                                                       staged one
 table or field write during the post-commit copy      write waits for the copy
