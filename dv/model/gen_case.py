@@ -273,6 +273,12 @@ def context_program(fields, phases, layout, rng, scratch):
                 if not 0 < ctu < geometry.count:
                     raise ValueError("read_error names a CTU outside 1 to the CTU count")
                 program.append(f"slverr_once 0x{src + 8192 * ctu:x} 0x{src + 8192 * ctu + 511:x}")
+            if phase["steer_last"] and phase["steer_last"][0] == "commit_staged" and k + 1 == len(planes):
+                # this picture carries a staged epoch, which the steered commit below replaces
+                program.append(f"commit {ctx}")
+                program.append("idle 200")
+                operations.append({"op": "commit", "ctx": ctx})
+                commits += 1
             program.append(f"submit {ctx} {poc} {entry['qp']} {flags} 0x{src:x} 0x{refs[0]:x} 0x{refs[1]:x} "
                            f"0x{decs[0]:x} 0x{decs[1]:x} 0x{colmv:x} 0x{out:x}")
             operation = {"op": "submit", "ctx": ctx, "poc": poc, "qp": entry["qp"], "flags": flags,

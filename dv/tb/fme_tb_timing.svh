@@ -148,8 +148,8 @@
     return kind == 1 ? `TIMING_COVER.hits_commit_at_last_ctu_retire : `TIMING_COVER.hits_commit_at_dispatch_check;
   endfunction
 
-  // commit, or a table write of the row's own value, with its W handshake a set number of
-  // cycles after a picture's event
+  // commit, or a write of one table row, with its W handshake a set number of cycles after
+  // a picture's event
   task automatic timing_steer(bit table_write, int ctx, longint poc, int offset, int kind, int qp,
                               int thr_homogeneous, int thr_flat);
     longint unsigned event_cycle;
