@@ -407,7 +407,9 @@ code    status        meaning
 Requests that meet
 ------------------
 
-A register write takes effect in the cycle of its W handshake. A CTU retires
+A write to a global register takes effect in the cycle after the later of its
+AW and W handshakes, and a write to a context register at the earliest one
+cycle after that, when the job unit applies it. A CTU retires
 in the cycle in which the record writer reports to the job unit that its last
 write is acknowledged, a few cycles after the write response of its last
 record burst. Dispatch checks happen in the select cycle of the dispatch

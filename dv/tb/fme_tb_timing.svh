@@ -282,7 +282,7 @@
       check(error_cycle > landing_cycle, "error completion event seen at the job unit's outputs");
       if (trial == 0) latency = int'(error_cycle - landing_cycle);
       lite_read(REG_IRQ_STATUS, status);
-      wanted = w_cycle <= error_cycle;
+      wanted = w_cycle + 1 <= error_cycle;
       check(status[1] == wanted,
             $sformatf("IRQ_STATUS bit 1 reads %0d after a W1C in cycle %0d and an error completion in cycle %0d",
                       status[1], w_cycle, error_cycle));

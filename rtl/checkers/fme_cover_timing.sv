@@ -47,6 +47,9 @@ module fme_cover_timing
   logic [        REG_ADDR_W-1:0]            cover_aw_addr_q;
   logic [        REG_ADDR_W-1:0]            cover_w_addr;
   logic                                     cover_w_fire;
+  logic                                     cover_w_apply_q;
+  logic [        REG_ADDR_W-1:0]            cover_w_apply_addr_q;
+  logic [                   3:0]            cover_w_apply_data_q;
   logic                                     cover_bus_fire;
   logic                                     cover_bus_context;
   logic [             CTX_W-1:0]            cover_bus_ctx;
@@ -95,6 +98,20 @@ module fme_cover_timing
 
   assign cover_w_fire = s_axil_wvalid && s_axil_wready;
   assign cover_w_addr = s_axil_awvalid && s_axil_awready ? s_axil_awaddr : cover_aw_addr_q;
+
+  // A global register write takes effect one cycle after its W handshake, because the
+  // register file holds address and data first. The testbench never sends W ahead of AW.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_w_apply_q      <= 1'b0;
+      cover_w_apply_addr_q <= '0;
+      cover_w_apply_data_q <= '0;
+    end else begin
+      cover_w_apply_q      <= cover_w_fire && s_axil_wstrb[0];
+      cover_w_apply_addr_q <= cover_w_addr;
+      cover_w_apply_data_q <= s_axil_wdata[3:0];
+    end
+  end
 
   // register bus requests
   assign cover_bus_fire = reg_job_req_valid && reg_job_req_write && job_reg_req_ready;
@@ -172,8 +189,8 @@ module fme_cover_timing
   assign cover_commit_at_last_ctu_retire = cover_commit_fire && cover_last_retire &&
       cover_bus_ctx == cover_retire_ctx;
   assign cover_doorbell_during_abort = cover_tail_fire && cover_abort_pending_q[cover_bus_ctx];
-  assign cover_w1c_with_event = cover_w_fire && cover_w_addr == IRQ_STATUS_ADDR && s_axil_wstrb[0] &&
-      |(s_axil_wdata[3:1] & {job_reg_commit_reject, job_reg_abort_done, job_reg_cpl_error});
+  assign cover_w1c_with_event = cover_w_apply_q && cover_w_apply_addr_q == IRQ_STATUS_ADDR &&
+      |(cover_w_apply_data_q[3:1] & {job_reg_commit_reject, job_reg_abort_done, job_reg_cpl_error});
   assign cover_table_write_at_dispatch_read = cover_alloc && cover_table_pipe_q[SELECT_TO_BUSY-1] &&
       cover_table_ctx_pipe_q[SELECT_TO_BUSY-1] == cover_alloc_ctx;
   // a post shows as a count that a pop did not lower, judged one cycle late
