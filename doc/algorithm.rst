@@ -328,3 +328,23 @@ With inter data, the leaf also reports for every partition of its size (five
 for 16 and above, one for 8x8) the chosen reference, vector and SAD of that
 unit, whether or not its type is in the mask. Without inter data these fields
 are 0.
+
+True displacement
+-----------------
+
+A clip with known global motion is cut from one still picture at known
+offsets, so the true displacement of a picture against its reference 0 is the
+difference of the two offsets, and it lies inside the search range. The
+true-displacement share is taken over the pictures whose reference 0 is
+searched, and within them over the 8x8 blocks that
+
+* lie inside the picture,
+* have a textured 8x8 node, and
+* lie wholly inside the reference picture when moved by the true
+  displacement.
+
+A block whose true match lies partly or wholly outside the reference picture
+is left out of both counts, because the clamped reference repeats its edge
+samples there and the true vector need not give the least SAD. A counted block
+reports the true displacement when its reference-0 vector in the motion field
+equals it. The share must be at least 98% on every such clip.

@@ -796,6 +796,28 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080):
     return pictures, beats, notify, completions
 
 
+# true displacement
+
+def true_displacement_blocks(picture, shift):
+    """Blocks that count towards the true-displacement share, each with whether it reports the shift."""
+    blocks = []
+    if not picture.ref_use[0]:
+        return blocks
+    width, height = picture.geometry.width, picture.geometry.height
+    dx, dy = shift
+    for ctu in picture.results:
+        for b in range(64):
+            bx, by = b % 8, b // 8
+            x, y = ctu.x0 + 8 * bx, ctu.y0 + 8 * by
+            if not ctu.inside_block[b] or ctu.spatial[NODE_BASE[8] + interleave(bx, by)] != TEXTURED:
+                continue
+            # a match that reaches past the reference edge meets repeated samples, so it is left out
+            if x + dx < 0 or x + dx + 8 > width or y + dy < 0 or y + dy + 8 > height:
+                continue
+            blocks.append((ctu.index, b, tuple(ctu.field[0][b]) == (dx, dy)))
+    return blocks
+
+
 # brute-force check
 
 def check_picture(picture, ctu_limit=None):

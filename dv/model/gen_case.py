@@ -242,10 +242,10 @@ def context_program(fields, phases, layout, rng, scratch):
                 if (r < phase["refs"] or phase["supply_all"]) and previous[r] is not None:
                     flags |= 1 << r
                     refs[r] = previous[r]["src"]
-                    decs[r] = previous[r]["out"] + 3072 * geometry.count
+                    decs[r] = previous[r]["out"] + 3072 * previous[r]["geometry"].count
             if phase["colmv"] and previous[0] is not None:
                 flags |= 4
-                colmv = previous[0]["out"] + 2560 * geometry.count
+                colmv = previous[0]["out"] + 2560 * previous[0]["geometry"].count
                 if phase["crafted_colmv"]:
                     # full 16-bit range, so the saturation to 10 bits is exercised
                     colmv = cursor
@@ -420,7 +420,7 @@ def build(case, programs, out_dir, check, write=True):
     final_host.append("read 0x014 0x0 0x3")
     final_host.append("end")
 
-    # textured blocks of searched pan pictures and their true reference-0 displacement
+    # blocks that count towards the true-displacement share, with the pan between picture and reference 0
     textured_lines = []
     by_key = {(p.ctx, p.poc): p for p in modelled}
     for entry in pictures:
@@ -431,15 +431,8 @@ def build(case, programs, out_dir, check, write=True):
                 or reference["phase"] != entry["phase"] or entry["status"] != "OK"):
             continue
         shift = (entry["motion"][0] - reference["motion"][0], entry["motion"][1] - reference["motion"][1])
-        for ctu in picture.results:
-            for b in range(64):
-                if not ctu.inside_block[b]:
-                    continue
-                node = 21 + model.interleave(b % 8, b // 8)
-                if ctu.spatial[node] != model.TEXTURED:
-                    continue
-                textured_lines.append((entry["ctx"], entry["poc"], ctu.index, b, shift[0], shift[1],
-                                       ctu.field[0][b] == shift))
+        for index, block, hit in model.true_displacement_blocks(picture, shift):
+            textured_lines.append((entry["ctx"], entry["poc"], index, block, shift[0], shift[1], hit))
     textured = len(textured_lines)
     true_motion = sum(line[6] for line in textured_lines)
 
