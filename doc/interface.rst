@@ -363,6 +363,23 @@ the previous picture of the same context has its write of CTU ``k``
 acknowledged or has ended, when that predecessor is the one the reference or
 field names (its ``out`` regions match the address).
 
+Throughput
+^^^^^^^^^^
+
+Throughput is measured at the notify port. The sustained rate of a run is the
+number of cycles from the last notify beat of the first picture of every
+context to the last notify beat of the run, divided by the number of beats in
+between. A run of one context with two references leaves out its first two
+pictures instead, because the first picture of a geometry searches nothing and
+the second has one reference. The CTU interval is the
+number of cycles between two consecutive notify beats of one context.
+
+The sustained rate must be at most 2,500 cycles per CTU at the large build and
+10,000 at the small build. This holds for one context on a picture of the
+build's full width and for every context of the build running at once, with
+two references, ranges of 128 and 64, a read latency of 200 cycles, and random
+backpressure on every AXI channel and on ``notify_ready``.
+
 Errors and abort
 ^^^^^^^^^^^^^^^^
 

@@ -219,6 +219,24 @@ module tb_fme;
     .m_axi_rlast  (m_axi_rlast)
   );
 
+  fme_tb_perf_monitor perf_monitor (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .notify_valid (notify_valid),
+    .notify_ready (notify_ready),
+    .notify_ctx   (notify_ctx),
+    .notify_poc   (notify_poc),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready)
+  );
+
   // pictures, keyed by "ctx:poc"
   typedef struct {
     int              ctx;
@@ -270,8 +288,6 @@ module tb_fme;
   addr_t        span_lo[CONTEXT_COUNT_MAX][$];
   addr_t        span_hi[CONTEXT_COUNT_MAX][$];
   int           picture_notifies[string];
-  longint unsigned picture_last_notify[string];
-  string        first_picture = "";
 
   // run settings
   string           case_dir = "";
@@ -391,7 +407,6 @@ module tb_fme;
         begin
           automatic string key = picture_key(beat.ctx, beat.poc);
           picture_notifies[key] = picture_notifies.exists(key) ? picture_notifies[key] + 1 : 1;
-          picture_last_notify[key] = memory_model.cycle;
         end
         check_record(beat);
       end
@@ -861,7 +876,6 @@ module tb_fme;
     pictures[picture_key(ctx, poc)] = picture;
     timing_note_picture(ctx, poc, descriptor, src, out, picture.ctus);
     pictures_outstanding++;
-    if (first_picture == "") first_picture = picture_key(ctx, poc);
     lift_read_fence(ctx);
 
     ring_tail[ctx] = next_tail;
@@ -1094,8 +1108,6 @@ module tb_fme;
     read_fence_hi.delete();
     read_fence_ctx.delete();
     picture_notifies.delete();
-    picture_last_notify.delete();
-    first_picture = "";
     dut_written.delete();
     pictures_outstanding = 0;
     host_waiting = 0;
@@ -1298,27 +1310,25 @@ module tb_fme;
     measure_true_displacement();
   endfunction
 
-  // pictures after the first, so the pipeline fill is left out
+  // Pictures after the first of each context, so the pipeline fill and the first picture of a
+  // geometry, which searches nothing, are left out. Two-reference cases skip two pictures.
   function automatic void measure_sustained();
     int limit;
-    int later_ctus;
+    int skip = 1;
     real sustained;
     bit limited = $value$plusargs("max_cycles_per_ctu=%d", limit);
-    if (first_picture == "" || !picture_last_notify.exists(first_picture) ||
-        notify_count <= picture_notifies[first_picture]) begin
-      $display("measure: sustained_cycles_per_ctu=unavailable");
-      check(!limited, "sustained cycles per CTU requested but fewer than two pictures were notified");
+    void'($value$plusargs("sustained_after=%d", skip));
+    sustained = perf_monitor.summarize(skip);
+    if (sustained < 0.0) begin
+      check(!limited, $sformatf("sustained cycles per CTU requested but no beat follows the first %0d pictures", skip));
       return;
     end
-    later_ctus = notify_count - picture_notifies[first_picture];
-    sustained = real'(last_notify_cycle - picture_last_notify[first_picture]) / real'(later_ctus);
-    $display("measure: sustained_cycles_per_ctu=%0.2f", sustained);
     if (limited)
       check(sustained <= real'(limit),
-            $sformatf("sustained %0.2f cycles per CTU, the limit is %0d", sustained, limit));
+            $sformatf("sustained %0.1f cycles per CTU, the limit is %0d", sustained, limit));
   endfunction
 
-  // share of textured blocks whose reference-0 vector is the pan
+  // share of the listed blocks whose reference-0 vector is the pan (algorithm specification, true displacement)
   function automatic void measure_true_displacement();
     int file;
     string line;
