@@ -20,7 +20,7 @@ LONG_CASES        ?= pan_hd
 CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_skip address_4g geometry_change \
                      multi_context retune_queued read_error_dependent abort_queued doorbell_timing \
                      tall_1080 ref1_only unused_ref1 diagonal_ties crafted_colmv many_pictures
-FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES),$(ALL_CASES))
+FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
 RANDOM_STATE_CASE ?= quick_testsrc
@@ -36,6 +36,7 @@ PERF_MIN_SHARE    ?= 98
 SEED              ?= 1
 STEP_LIMIT        ?= 900
 PERF_LIMIT        ?= 3600
+RELEASE_LIMIT     ?= 10800
 KNOWN_ISSUES      ?=
 
 BUILDS         ?= large small
@@ -53,6 +54,34 @@ TB_TOP         := tb_fme
 PERF_CYCLES_large ?= 2500
 PERF_CYCLES_small ?= 10000
 
+# measurement cases short enough for make test, and the release measurements of make perf
+PERF_QUICK_large   ?= narrow_column switch_2160_1080 wide_pan
+PERF_QUICK_small   ?= narrow_column
+PERF_RELEASE_large ?= perf_2160p perf_contexts_large perf_contexts_large_1920 truth_horizontal truth_vertical \
+                      truth_noise truth_testsrc
+PERF_RELEASE_small ?= perf_1080p perf_contexts_small
+
+PERF_MEASURED       = $(sort $(foreach build,large small,$(PERF_QUICK_$(build)) $(PERF_RELEASE_$(build))))
+
+# run options of the measurement cases, expanded inside the loop over builds
+PERF_HELD    = +max_cycles_per_ctu=$(PERF_CYCLES_$(build))
+PERF_TRUTH   = +require_true_displacement +min_true_displacement=$(PERF_MIN_SHARE)
+PERF_ARGS_narrow_column       = +sustained_after=2
+PERF_ARGS_perf_2160p          = +sustained_after=2 $(PERF_HELD) $(PERF_TRUTH)
+PERF_ARGS_perf_1080p          = +sustained_after=2 $(PERF_HELD)
+PERF_ARGS_perf_contexts_large = $(PERF_HELD)
+PERF_ARGS_perf_contexts_small = $(PERF_HELD)
+PERF_ARGS_perf_contexts_large_1920 = $(PERF_HELD)
+PERF_ARGS_truth_horizontal    = $(PERF_TRUTH)
+PERF_ARGS_truth_vertical      = $(PERF_TRUTH)
+PERF_ARGS_truth_noise         = $(PERF_TRUTH)
+PERF_ARGS_truth_testsrc       = $(PERF_TRUTH)
+
+# Failing measurements kept in. Pictures 3,840 samples wide differ from the model at the
+# large build, and the test pattern misses the true-displacement share in the model itself,
+# because CTUs whose window reaches past the bottom edge pick a wrong coarse vector.
+PERF_KNOWN ?= perf-large-wide_pan perf-large-perf_2160p perf-large-perf_contexts_large perf-large-truth_testsrc
+
 # run options of single cases
 CASE_ARGS_abort_queued ?= +latency=200
 
@@ -67,7 +96,8 @@ VERILATE_EXTRA ?= --x-initial unique
 
 .NOTPARALLEL:
 
-.PHONY: mutant-top test test-full perf perf-build perf-steps generate verilate sims unit summary clean-results
+.PHONY: mutant-top test test-full perf perf-build perf-steps perf-release generate verilate sims unit summary \
+        clean-results
 .PHONY: timing timing-steps
 
 test: clean-results generate verilate sims perf-steps timing-steps unit summary
@@ -75,7 +105,7 @@ test: clean-results generate verilate sims perf-steps timing-steps unit summary
 test-full:
 	@$(MAKE) test CASES="$(FULL_CASES)"
 
-perf: clean-results perf-build perf-steps summary
+perf: clean-results perf-build perf-steps perf-release summary
 
 perf-build:
 	@cd $(ROOT) && $(foreach build,$(PERF_BUILDS),$(call verilate_step,$(build));) true
@@ -89,6 +119,22 @@ perf-steps:
 	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(PERF_CASE) +seed=$(SEED) +latency=$(PERF_LATENCY) \
 	    +require_true_displacement +min_true_displacement=$(PERF_MIN_SHARE) \
 	    +max_cycles_per_ctu=$(PERF_CYCLES_$(build));) true
+	@cd $(ROOT) && $(foreach case,$(sort $(foreach build,$(PERF_BUILDS),$(PERF_QUICK_$(build)))),$(call gen_step,$(case));) true
+	@cd $(ROOT) && $(foreach build,$(PERF_BUILDS),$(foreach case,$(PERF_QUICK_$(build)), \
+	  $(call perf_step,$(case),$(build),make test,$(PERF_LIMIT));)) true
+
+# release measurements, too long for make test
+perf-release:
+	@cd $(ROOT) && $(foreach case,$(sort $(foreach build,$(PERF_BUILDS),$(PERF_RELEASE_$(build)))),$(call gen_step,$(case));) true
+	@cd $(ROOT) && $(foreach build,$(PERF_BUILDS),$(foreach case,$(PERF_RELEASE_$(build)), \
+	  $(call perf_step,$(case),$(build),make -C dv perf,$(RELEASE_LIMIT));)) true
+
+# $(call perf_step,<case>,<build>,<make target named in the measure lines>,<wall-clock limit>)
+define perf_step
+MEASURE_TARGET="$(3), $(2) build" \
+  $(STEP) perf-$(2)-$(1) $(TESTS_DIR)/$(1)/perf-$(2).log tb $(4) \
+  $(call sim_bin,$(2)) +case=$(TESTS_DIR)/$(1) +seed=$(SEED) +latency=$(PERF_LATENCY) $(PERF_ARGS_$(1))
+endef
 
 # the top-level test a drawn mutant runs against, one build
 MUTANT_CASES ?= quick_testsrc edge_partial multi_context abort_queued many_pictures
@@ -192,4 +238,4 @@ unit:
 	    dv/scripts/run_unit.sh dv/$(dir);) true
 
 summary:
-	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES)
+	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES) $(PERF_KNOWN)
