@@ -13,8 +13,8 @@ SIM_DIR   := $(BUILD_DIR)/sim
 RESULTS   := $(TESTS_DIR)/results.txt
 STEP       = dv/scripts/run_step.sh $(RESULTS)
 
-# cases in dv/tests/cases, a short list for CI and for test-full every case but the performance
-# one and the full-HD pan, which runs past the step limit (make test CASES=pan_hd runs it alone)
+# cases in dv/tests/cases, a short list for CI and for test-full every case but the measurement
+# ones and the full-HD pan, which runs past the step limit (make test CASES=pan_hd runs it alone)
 ALL_CASES         := $(sort $(basename $(notdir $(wildcard tests/cases/*.json))))
 LONG_CASES        ?= pan_hd
 CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_skip address_4g geometry_change \
