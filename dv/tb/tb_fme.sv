@@ -350,6 +350,11 @@ module tb_fme;
       expect_that(!m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready && !m_axi_bready,
             "memory port ready or valid high during reset");
       expect_that(!notify_valid && !irq, "notify_valid or irq high during reset");
+    end else begin
+      expect_that(!$isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+                               m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_rready, m_axi_bready,
+                               notify_valid, irq}),
+                  "control output unknown out of reset");
     end
     if (!(pictures_outstanding > 0 || host_waiting > 0) || dut_in_reset) last_progress = cycle;
     if (cycle - last_progress > watchdog_limit) begin
