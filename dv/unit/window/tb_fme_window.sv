@@ -9,10 +9,10 @@ module tb_fme_window #(
 
   localparam int PLANE_W = 640;
   localparam int PLANE_H = 336;
-  localparam int LUMA_PLANES = 10;
-  localparam int FIELDS = 5;
+  localparam int LUMA_PLANES = 14;
+  localparam int FIELDS = 6;
   localparam int FIELD_CTUS = 64;
-  localparam int PICTURES = 12;
+  localparam int PICTURES = 16;
   localparam int CLIENTS = 2;
   localparam longint LUMA_BASE = 64'h01_0000_0000;
   localparam longint DEC_BASE = 64'h02_0000_0000;
@@ -713,6 +713,49 @@ module tb_fme_window #(
     picture_count++;
   endtask
 
+  // pictures drawn from the seed: two sizes with two planes each, one field
+  task automatic add_seeded_pictures(int count);
+    int width [2];
+    int height[2];
+    for (int size = 0; size < 2; size++) begin
+      int cols = int'($urandom_range(1, 5));
+      int rows = int'($urandom_range(1, 4));
+      width[size] = ($urandom_range(0, 1) == 0) ? 64 * cols :
+          64 * (cols - 1) + 8 * int'($urandom_range(1, 8));
+      height[size] = ($urandom_range(0, 1) == 0) ? 64 * rows :
+          64 * (rows - 1) + 8 * int'($urandom_range(1, 8));
+      if (width[size] < 64) width[size] = 64;
+      if (height[size] < 64) height[size] = 64;
+      fill_plane(10 + 2 * size, width[size], height[size]);
+      fill_plane(11 + 2 * size, width[size], height[size]);
+    end
+    fill_field(5, FIELD_CTUS);
+
+    for (int index = 0; index < count; index++) begin
+      int size = int'($urandom_range(0, 1));
+      int first = 10 + 2 * size + int'($urandom_range(0, 1));
+      int second = 10 + 2 * size + int'($urandom_range(0, 1));
+      int ctus = cols_of(width[size]) * ((height[size] + 63) / 64);
+      bit [1:0] ref_use = 2'($urandom_range(0, 3));
+      bit colmv_use = ref_use != 2'b00 && $urandom_range(0, 1) == 1;
+      int dep_on = -1;
+      int limit_at = -1;
+      int limit_to = 0;
+      if (ctus > 2 && $urandom_range(0, 3) == 0) begin
+        limit_at = int'($urandom_range(1, ctus - 1));
+        limit_to = int'($urandom_range(limit_at, ctus - 1));
+      end else if ($urandom_range(0, 2) == 0) begin
+        dep_on = picture_count - 1;
+      end
+      $display(
+          "seeded picture %0d: %0dx%0d, references %b, field %0d, planes %0d and %0d, after %0d, limit %0d at %0d",
+          picture_count, width[size], height[size], ref_use, colmv_use, first, second, dep_on,
+          limit_to, limit_at);
+      add_picture(width[size], height[size], ref_use, colmv_use, first, second, 5, dep_on, limit_at,
+                  limit_to);
+    end
+  endtask
+
   initial begin
     string scenario = "mixed";
     void'($value$plusargs("ctu_cycles=%d", ctu_cycles));
@@ -802,6 +845,7 @@ module tb_fme_window #(
       add_picture(200, 136, 2'b01, 1'b1, 9, 0, 0);
       add_picture(640, 328, 2'b11, 1'b1, 3, 4, 1, -1, 5, 12);
       add_picture(640, 328, 2'b11, 1'b1, 4, 3, 1);
+      add_seeded_pictures(PICTURES - picture_count);
     end
 
     repeat (5) @(posedge clk);
