@@ -170,12 +170,13 @@ def draw_context(drawer, ctx, budget, features):
         retune = commit_phase(width, height, rng.randint(1, 2), dict(drawer.config(), refs=config["refs"]), True)
         add(retune)
 
-    # retunes, held pictures and read errors within what is left
-    while spent < budget and len(phases) < 5 and drawer.chance(0.75):
+    # retunes, held pictures and error responses within what is left
+    while spent < budget and len(phases) < 5 and (drawer.chance(0.75) or "memory_error" in features):
         previous = phases[-1]
         left = budget - spent
-        kind = rng.choice(["keep", "retune", "retune", "geometry"] +
-                          (["read_error"] if "read_error" in features else []))
+        kind = "memory_error" if "memory_error" in features else rng.choice(["keep", "retune", "retune", "geometry"])
+        features.discard("memory_error")
+        wait = {}
         if kind == "keep":
             phase = keep_phase(previous, rng.randint(1, 3), chain=drawer.chance(0.8))
         elif kind == "retune":
@@ -187,22 +188,28 @@ def draw_context(drawer, ctx, budget, features):
             width, height = drawer.size(max(1, left // pictures))
             phase = commit_phase(width, height, pictures, drawer.config(), drawer.chance(0.5))
         else:
+            # a read error on the source of a CTU before the last, or every write of the last CTU
             pictures = rng.randint(1, 3)
             width, height = drawer.size(max(3, left // pictures), 3)
             phase = commit_phase(width, height, pictures, drawer.config(), False)
             failing = rng.randrange(pictures)
             count = ctu_count(width, height)
-            phase["read_error"] = [failing, rng.randint(1, count - 2)]
+            if drawer.chance(0.5):
+                phase["read_error"] = [failing, rng.randint(1, count - 2)]
+                status = "READ_ERROR"
+            else:
+                wait["write_error"] = failing
+                status = "WRITE_ERROR"
+            # the co-located field is left out, so a successor's status does not hang on when it was dispatched
             phase["flags_mask"] = 3
             after = "DEPENDENCY" if phase["refs"] >= 1 else "OK"
-            phase["expect"] = ["OK"] * failing + ["READ_ERROR"] + [after] * (pictures - failing - 1)
-            features.discard("read_error")
+            phase["expect"] = ["OK"] * failing + [status] + [after] * (pictures - failing - 1)
         if phase["pictures"] * ctu_count(phase["width"], phase["height"]) > left and phases:
             break
-        if previous.get("read_error") and phase.get("chain"):
+        if previous.get("expect") and phase.get("chain"):
             phase["chain"] = False
         hold = rng.choice([0, 0, 0, rng.randint(2000, 30000)])
-        if not phase.get("read_error") and phase["pictures"] > 1 and drawer.chance(0.2):
+        if not phase.get("expect") and phase["pictures"] > 1 and drawer.chance(0.35):
             phase["malformed"] = [rng.randrange(phase["pictures"])]
         # the commit of this phase may come while the previous phase runs, when that phase used an
         # epoch already bound
@@ -210,6 +217,7 @@ def draw_context(drawer, ctx, budget, features):
                 and not previous.get("abort") and drawer.chance(0.5)):
             plan[-1]["wait"] = rng.choice(["at_commit", "after_submits"])
         add(phase, hold=hold)
+        plan[-1].update(wait)
 
     plan[-1]["wait"] = "now"
     for phase in phases:
@@ -226,7 +234,7 @@ def draw_case(seed, build):
     contexts = sorted(rng.sample(range(available), count))
     share = max(2, CTU_BUDGET // count)
     features = {ctx: set() for ctx in contexts}
-    for feature, chance in (("abort", 0.35), ("read_error", 0.35), ("replaced", 0.25), ("crowd", 0.1)):
+    for feature, chance in (("abort", 0.35), ("memory_error", 0.4), ("replaced", 0.25), ("crowd", 0.1)):
         if drawer.chance(chance):
             # big features need a context with room to spare
             candidates = [c for c in contexts if not features[c]] if share >= 16 else []
@@ -315,7 +323,11 @@ def arrange(program, ctx, phases, plan, first_poc, rejected):
             commit_at = next((k for k, line in enumerate(head) if line.startswith("commit ")), len(head) - 1)
             head = head[:commit_at + 1] + waits(deferred[1]) + head[commit_at + 1:]
         result.extend(head)
-        result.extend(bodies[number])
+        failing = plan[number].get("write_error")
+        for index, line in enumerate(bodies[number]):
+            if index == failing:
+                result.extend(write_error_lines(line, phases[number]))
+            result.append(line)
         if deferred is not None and deferred[0] == "after_submits":
             result.extend(waits(deferred[1]))
         deferred = None
@@ -328,6 +340,14 @@ def arrange(program, ctx, phases, plan, first_poc, rejected):
     if len(waited) != len(phase_of):
         raise ValueError(f"context {ctx}: pictures left without a wait")
     return result
+
+
+def write_error_lines(submit, phase):
+    out = int(submit.split()[-1], 0)
+    count = ctu_count(phase["width"], phase["height"])
+    last = count - 1
+    regions = [(out + 2560 * last, 2560), (out + 2560 * count + 512 * last, 512), (out + 3072 * count + 512 * last, 512)]
+    return [f"wslverr 0x{start:x} 0x{start + size - 1:x}" for start, size in regions]
 
 
 def rejected_commit(drawer, ctx):
@@ -393,10 +413,18 @@ def build(case, plans, run, drawer, out_dir):
             raise ValueError(f"context {entry['ctx']} POC {entry['poc']}: the case expects {wanted}, "
                              f"the model gives status {got[2]}")
 
+    # A read error or abort can come after the last CTU has started, so every CTU may be done. The
+    # CTU whose writes all fail never is.
     def resolve(line):
         if isinstance(line, tuple):
             c = outcome[(line[1], line[2])]
-            return f"wait {c[0]} {c[1]} {c[2]} {c[3] if c[3] >= 0 else f'<{-c[3]}'}"
+            if c[3] >= 0:
+                done = c[3]
+            elif c[2] == model.STATUS["WRITE_ERROR"]:
+                done = f"<{-c[3]}"
+            else:
+                done = "*"
+            return f"wait {c[0]} {c[1]} {c[2]} {done}"
         return line
 
     build_word = BUILD_CONTEXTS[case["build"]] | BUILD_ENGINES[case["build"]] << 8
@@ -417,7 +445,10 @@ def build(case, plans, run, drawer, out_dir):
     if rejected_ctx:
         host.extend([f"read 0x{IRQ_STATUS:x} 0x8 0x8", f"write 0x{IRQ_STATUS:x} 0x8",
                      f"read 0x{IRQ_STATUS:x} 0x0 0x8"])
-    if any(c[3] < 0 for c in completions):
+    # the counters check knows only pictures whose CTUs all wrote, so it is left out after a write error
+    if any("write_error" in step for plan in plans.values() for step in plan):
+        pass
+    elif any(c[3] < 0 for c in completions):
         host.append("counters")
     else:
         host.append(f"read 0x050 {sum(p.geometry.count for p in modelled)} 0xFFFFFFFF")
