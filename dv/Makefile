@@ -115,8 +115,6 @@ test:
 	@$(PARALLEL) test-steps SEEDS="$(RANDOM_SEEDS)"
 	@$(MAKE) summary
 
-# longest first, so the tail of the run stays short
-test-steps: verilate unit sims perf-steps random-steps
 
 test-full:
 	@$(MAKE) test CASES="$(FULL_CASES)"
@@ -249,4 +247,12 @@ $(addprefix unit-,$(notdir $(UNIT_DIRS))): unit-%:
 	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$@.log plain $(STEP_LIMIT) dv/scripts/run_unit.sh dv/unit/$*
 
 summary:
-	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES) $(PERF_KNOWN)
+	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES)
+
+# the slowest steps start first, so the run does not end on one of them
+SLOW_STEPS ?= perf-large perf-small small-pan_testsrc large-$(RESET_CASE)-reset small-crafted_colmv \
+              small-tall_1080 large-tall_1080 small-abort_queued unit-window unit-analysis
+STEP_NAMES  = $(CASE_STEPS) $(addprefix perf-,$(PERF_BUILDS)) $(addprefix unit-,$(notdir $(UNIT_DIRS))) \
+              large-$(RESET_CASE)-reset
+
+test-steps: verilate $(filter $(STEP_NAMES),$(SLOW_STEPS)) perf-steps unit sims random-steps
