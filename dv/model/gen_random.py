@@ -21,13 +21,14 @@ CTU_BUDGET = 32
 # an abort must land while its first picture still has CTUs to start
 ABORT_MIN_CTUS = 8
 
+# gradients is left out, because its output changes from one run of ffmpeg to the next
 STILLS = [
     "testsrc2=size={w}x{h}:rate=1",
     "testsrc=size={w}x{h}:rate=1",
     "mandelbrot=size={w}x{h}:rate=1:end_pts=1",
     "smptehdbars=size={w}x{h}:rate=1",
     "cellauto=size={w}x{h}:rate=1:seed={seed}",
-    "gradients=size={w}x{h}:rate=1:seed={seed}",
+    "cellauto=size={w}x{h}:rate=1:rule=30:seed={seed}",
     "testsrc2=size={w}x{h}:rate=1,noise=alls=30:allf=t+u:all_seed={seed}",
     "color=c=0x{grey:02x}{grey:02x}{grey:02x}:size={w}x{h}:rate=1",
 ]
