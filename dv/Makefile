@@ -21,7 +21,7 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      multi_context retune_queued read_error_dependent abort_queued doorbell_timing \
                      tall_1080 ref1_only unused_ref1 diagonal_ties crafted_colmv many_pictures \
                      coarse_range_y36 coarse_bottom_row coarse_narrow_x dependency_chain
-FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES),$(ALL_CASES))
+FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
 RANDOM_STATE_CASE ?= quick_testsrc
@@ -37,6 +37,7 @@ PERF_MIN_SHARE    ?= 98
 SEED              ?= 1
 STEP_LIMIT        ?= 900
 PERF_LIMIT        ?= 3600
+RELEASE_LIMIT     ?= 10800
 # coarse search misses its minimum with range_y above 32, with range_x below 16, and on the small
 # build at the last row, and a picture behind a DEPENDENCY predecessor never completes
 KNOWN_ISSUES      ?= large-coarse_range_y36 small-coarse_range_y36 small-coarse_bottom_row \
@@ -67,7 +68,7 @@ PERF_RELEASE_small ?= perf_1080p perf_contexts_small
 
 PERF_MEASURED       = $(sort $(foreach build,large small,$(PERF_QUICK_$(build)) $(PERF_RELEASE_$(build))))
 
-# run options of the measurement cases, expanded inside the loop over builds
+# run options of the measurement cases, expanded with build set
 PERF_HELD    = +max_cycles_per_ctu=$(PERF_CYCLES_$(build))
 PERF_TRUTH   = +require_true_displacement +min_true_displacement=$(PERF_MIN_SHARE)
 PERF_ARGS_narrow_column       = +sustained_after=2
@@ -85,6 +86,22 @@ PERF_ARGS_truth_testsrc       = $(PERF_TRUTH)
 # large build, and the test pattern misses the true-displacement share in the model itself,
 # because CTUs whose window reaches past the bottom edge pick a wrong coarse vector.
 PERF_KNOWN ?= perf-large-wide_pan perf-large-perf_2160p perf-large-perf_contexts_large perf-large-truth_testsrc
+
+# Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
+# reference, the same case without the retune, with the memory and notify port held to fixed
+# timing, so the two runs differ only by the retune.
+TIMING_PAIRS ?= retune_range retune_geometry
+TIMING_PAIR_BUILDS ?= $(BUILDS)
+TIMING_CASES ?= same_cycle_registers commit_at_dispatch commit_at_retire doorbell_in_abort
+TIMING_FIXED ?= +latency=40 +notify_ready=100 +ar_ready=100 +aw_ready=100 +w_ready=100 +r_gap=0 +r_switch=0 +b_delay=0
+TIMING_COVERS_same_cycle_registers ?= cov_w1c_with_event,cov_pop_at_post,cov_partial_strobe
+TIMING_COVERS_commit_at_dispatch   ?= cov_commit_at_dispatch_check,cov_table_write_at_dispatch_read
+TIMING_COVERS_commit_at_retire     ?= cov_commit_at_last_ctu_retire
+TIMING_COVERS_doorbell_in_abort    ?= cov_doorbell_during_abort
+# the steered writes need the descriptor read to land after the host has sent its address
+CASE_ARGS_commit_at_dispatch ?= +latency=40
+CASE_ARGS_doorbell_in_abort  ?= +latency=200
+TIMING_ALL = $(TIMING_CASES) $(TIMING_PAIRS) $(addsuffix _ref,$(TIMING_PAIRS))
 
 # run options of single cases
 CASE_ARGS_abort_queued ?= +latency=200
@@ -108,12 +125,12 @@ RANDOM_SEEDS ?= 1 2 3 4
 SEEDS        ?= $(RANDOM_SEEDS)
 RANDOM_STEPS  = $(foreach build,$(BUILDS),$(foreach seed,$(SEEDS),$(build)-random-$(seed)))
 
-.PHONY: mutant-top test test-steps test-full perf perf-build perf-steps random random-steps generate verilate \
-        sims unit summary clean-results
+.PHONY: mutant-top test test-steps test-full perf perf-build perf-steps perf-quick perf-release random \
+        random-steps timing timing-steps generate verilate sims unit summary clean-results
 
 test:
 	@$(MAKE) clean-results
-	@$(PARALLEL) test-steps SEEDS="$(RANDOM_SEEDS)"
+	@$(PARALLEL) test-steps SEEDS="$(RANDOM_SEEDS)" TIMING_PAIR_BUILDS=large
 	@$(MAKE) summary
 
 
@@ -122,7 +139,13 @@ test-full:
 
 perf:
 	@$(MAKE) clean-results
-	@$(PARALLEL) perf-steps
+	@$(PARALLEL) perf-steps perf-quick perf-release
+	@$(MAKE) summary
+
+# the retunes at the small build take about five minutes, so test runs them at the large build only
+timing:
+	@$(MAKE) clean-results
+	@$(PARALLEL) timing-steps
 	@$(MAKE) summary
 
 random:
@@ -175,7 +198,7 @@ GENERATED = $(sort $(CASES) $(EVENT_CASES) $(IRQ_CASE) $(RANDOM_STATE_CASE) $(RE
 
 generate: $(addprefix generate-,$(GENERATED))
 
-$(addprefix generate-,$(sort $(GENERATED) $(PERF_CASE))):
+$(addprefix generate-,$(sort $(GENERATED) $(PERF_CASE) $(PERF_MEASURED) $(TIMING_ALL))):
 	@cd $(ROOT) && $(call gen_step,$(patsubst generate-%,%,$@))
 
 verilate: $(addprefix verilate-,$(BUILDS))
@@ -186,7 +209,7 @@ $(addprefix verilate-,$(sort $(BUILDS) $(PERF_BUILDS))):
 # a case on a build, "<build>-<case>"
 CASE_STEPS = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(CASES)))
 
-sims: $(CASE_STEPS) small-$(IRQ_CASE)-irq large-$(RESET_CASE)-reset large-$(ERROR_DATA_CASE)-error-data \
+sims: $(CASE_STEPS) small-$(IRQ_CASE)-irq large-$(IRQ_CASE)-irq large-$(RESET_CASE)-reset large-$(ERROR_DATA_CASE)-error-data \
       large-$(RANDOM_STATE_CASE)-random-state $(addprefix event-large-,$(EVENT_CASES)) \
       event-small-$(RANDOM_STATE_CASE)-random-state
 
@@ -199,9 +222,9 @@ $(CASE_STEPS): verilate-$$(call step_build,$$@) generate-$$(call step_case,$$@)
 	  $(call sim_bin,$(call step_build,$@)) +case=$(TESTS_DIR)/$(call step_case,$@) +seed=$(SEED) \
 	  $(CASE_ARGS_$(call step_case,$@))
 
-small-$(IRQ_CASE)-irq: verilate-small generate-$(IRQ_CASE)
-	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(IRQ_CASE)/small-irq.log tb $(STEP_LIMIT) \
-	  $(call sim_bin,small) +case=$(TESTS_DIR)/$(IRQ_CASE) +seed=$(SEED) +irq +notify_ready=30
+$(addsuffix -$(IRQ_CASE)-irq,large small): %-$(IRQ_CASE)-irq: verilate-% generate-$(IRQ_CASE)
+	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(IRQ_CASE)/$*-irq.log tb $(STEP_LIMIT) \
+	  $(call sim_bin,$*) +case=$(TESTS_DIR)/$(IRQ_CASE) +seed=$(SEED) +irq +notify_ready=30
 
 large-$(RESET_CASE)-reset: verilate-large generate-$(RESET_CASE)
 	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(RESET_CASE)/large-reset.log tb $(STEP_LIMIT) \
@@ -227,6 +250,45 @@ event-small-$(RANDOM_STATE_CASE)-random-state: generate-$(RANDOM_STATE_CASE)
 	  $(call SIM_RUN,$(call sim_lists,small),$(TB_TOP),$(SEED), \
 	    $(call SIM_RANDOM_STATE,$(SEED),$(TOP_small)) $(DEFINES_small) +case=$(TESTS_DIR)/$(RANDOM_STATE_CASE) +seed=$(SEED))
 
+# measurement cases, "perf-<build>-<case>", short ones in test and the release ones in perf
+PERF_QUICK_STEPS   = $(foreach build,$(PERF_BUILDS),$(addprefix perf-$(build)-,$(PERF_QUICK_$(build))))
+PERF_RELEASE_STEPS = $(foreach build,$(PERF_BUILDS),$(addprefix perf-$(build)-,$(PERF_RELEASE_$(build))))
+
+perf-quick: $(PERF_QUICK_STEPS)
+
+perf-release: $(PERF_RELEASE_STEPS)
+
+$(PERF_QUICK_STEPS) $(PERF_RELEASE_STEPS): perf-%: verilate-$$(call step_build,$$*) generate-$$(call step_case,$$*)
+	@cd $(ROOT) && $(foreach build,$(call step_build,$*),$(foreach case,$(call step_case,$*), \
+	  MEASURE_TARGET="$(if $(filter $(case),$(PERF_RELEASE_$(build))),make -C dv perf,make test), $(build) build" \
+	  $(STEP) $@ $(TESTS_DIR)/$(case)/perf-$(build).log tb \
+	    $(if $(filter $(case),$(PERF_RELEASE_$(build))),$(RELEASE_LIMIT),$(PERF_LIMIT)) \
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(case) +seed=$(SEED) +latency=$(PERF_LATENCY) \
+	    $(PERF_ARGS_$(case))))
+
+# reconfiguration and same-cycle cases, each with the cover points it must hit, and each retune
+# after its reference run
+TIMING_STEPS      = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(TIMING_CASES)))
+TIMING_PAIR_STEPS = $(foreach build,$(TIMING_PAIR_BUILDS),$(addprefix $(build)-,$(TIMING_PAIRS)))
+
+timing-steps: $(TIMING_STEPS) $(TIMING_PAIR_STEPS)
+
+$(TIMING_STEPS): verilate-$$(call step_build,$$@) generate-$$(call step_case,$$@)
+	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(call step_case,$@)/$(call step_build,$@).log tb $(STEP_LIMIT) \
+	  $(call sim_bin,$(call step_build,$@)) +case=$(TESTS_DIR)/$(call step_case,$@) +seed=$(SEED) \
+	  $(CASE_ARGS_$(call step_case,$@)) +require_cover=$(TIMING_COVERS_$(call step_case,$@))
+
+$(TIMING_PAIR_STEPS): verilate-$$(call step_build,$$@) generate-$$(call step_case,$$@) \
+                      generate-$$(call step_case,$$@)_ref
+	@cd $(ROOT) && $(foreach build,$(call step_build,$@),$(foreach pair,$(call step_case,$@), \
+	  $(STEP) $@_ref $(TESTS_DIR)/$(pair)_ref/$(build).log tb $(STEP_LIMIT) \
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(pair)_ref +seed=$(SEED) $(TIMING_FIXED) \
+	    +timing_out=$(TESTS_DIR)/$(pair)_ref/starts-$(build).txt && \
+	  MEASURE_TARGET="make -C dv timing, $(build) build" \
+	  $(STEP) $@ $(TESTS_DIR)/$(pair)/$(build).log tb $(STEP_LIMIT) \
+	    $(call sim_bin,$(build)) +case=$(TESTS_DIR)/$(pair) +seed=$(SEED) $(TIMING_FIXED) \
+	    +timing_ref=$(TESTS_DIR)/$(pair)_ref/starts-$(build).txt))
+
 # random cases: the generator draws the case and its run options from the seed and the build
 random-steps: $(RANDOM_STEPS)
 
@@ -248,7 +310,7 @@ $(addprefix unit-,$(notdir $(UNIT_DIRS))): unit-%:
 	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$@.log plain $(STEP_LIMIT) dv/scripts/run_unit.sh dv/unit/$*
 
 summary:
-	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES)
+	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES) $(PERF_KNOWN)
 
 # the slowest steps start first, so the run does not end on one of them
 SLOW_STEPS ?= perf-large perf-small small-pan_testsrc large-$(RESET_CASE)-reset small-crafted_colmv \
@@ -256,4 +318,5 @@ SLOW_STEPS ?= perf-large perf-small small-pan_testsrc large-$(RESET_CASE)-reset 
 STEP_NAMES  = $(CASE_STEPS) $(addprefix perf-,$(PERF_BUILDS)) $(addprefix unit-,$(notdir $(UNIT_DIRS))) \
               large-$(RESET_CASE)-reset
 
-test-steps: verilate $(filter $(STEP_NAMES),$(SLOW_STEPS)) perf-steps unit sims random-steps
+test-steps: verilate $(filter $(STEP_NAMES),$(SLOW_STEPS)) perf-steps perf-quick unit sims timing-steps \
+            random-steps
