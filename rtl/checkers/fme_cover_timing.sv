@@ -49,7 +49,7 @@ module fme_cover_timing
   logic                                     cover_w_fire;
   logic                                     cover_w_apply_q;
   logic [        REG_ADDR_W-1:0]            cover_w_apply_addr_q;
-  logic [                   3:0]            cover_w_apply_data_q;
+  logic [                   3:1]            cover_w_apply_data_q;
   logic                                     cover_bus_fire;
   logic                                     cover_bus_context;
   logic [             CTX_W-1:0]            cover_bus_ctx;
@@ -109,7 +109,7 @@ module fme_cover_timing
     end else begin
       cover_w_apply_q      <= cover_w_fire && s_axil_wstrb[0];
       cover_w_apply_addr_q <= cover_w_addr;
-      cover_w_apply_data_q <= s_axil_wdata[3:0];
+      cover_w_apply_data_q <= s_axil_wdata[3:1];
     end
   end
 
@@ -190,7 +190,7 @@ module fme_cover_timing
       cover_bus_ctx == cover_retire_ctx;
   assign cover_doorbell_during_abort = cover_tail_fire && cover_abort_pending_q[cover_bus_ctx];
   assign cover_w1c_with_event = cover_w_apply_q && cover_w_apply_addr_q == IRQ_STATUS_ADDR &&
-      |(cover_w_apply_data_q[3:1] & {job_reg_commit_reject, job_reg_abort_done, job_reg_cpl_error});
+      |(cover_w_apply_data_q & {job_reg_commit_reject, job_reg_abort_done, job_reg_cpl_error});
   assign cover_table_write_at_dispatch_read = cover_alloc && cover_table_pipe_q[SELECT_TO_BUSY-1] &&
       cover_table_ctx_pipe_q[SELECT_TO_BUSY-1] == cover_alloc_ctx;
   // a post shows as a count that a pop did not lower, judged one cycle late
