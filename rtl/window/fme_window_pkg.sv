@@ -19,6 +19,10 @@ package fme_window_pkg;
   localparam int FULL_LEFT_REACH = FULL_ROW_SAMPLES - 1;
   localparam int FULL_BUFFER_BEATS = 64;
 
+  // words of one CTU column, and a word count that holds any picture row
+  localparam int CTU_WORDS = CTU_SIZE / WORD_SAMPLES;
+  localparam int ROW_WORDS_W = PIC_DIM_W - $clog2(WORD_SAMPLES) + 1;
+
   // decimated ring, words of four columns by four rows
   localparam int DEC_RING_ROWS = 48;
   localparam int DEC_GROUP_ROWS = 4;

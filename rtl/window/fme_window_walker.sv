@@ -60,7 +60,7 @@ module fme_window_walker
   coord_t walk_rows_q;
   logic [CTU_COUNT_W-1:0] walk_count_q;
   logic [UNIT_W-1:0] walk_unit_limit_q;
-  logic [8:0] walk_row_words_q;
+  logic [ROW_WORDS_W-1:0] walk_row_words_q;
   axi_addr_t walk_row_stride_q;
   logic walk_dep_q;
   logic [SLOT_W-1:0] walk_dep_slot_q;
@@ -117,7 +117,7 @@ module fme_window_walker
   logic [CTU_COUNT_W-1:0] walk_reach_col;
   logic [CTU_COUNT_W-1:0] prev_reach_col;
   axi_addr_t walk_burst_addr;
-  logic [6:0] walk_words_left;
+  logic [ROW_WORDS_W-1:0] walk_words_left;
   logic [6:0] walk_step_pos_sum;
   logic [5:0] walk_step_pos_next;
 
@@ -171,7 +171,7 @@ module fme_window_walker
   assign walk_step_pos_next = (walk_step_pos_sum >= 7'(RING_UNITS)) ?
       6'(walk_step_pos_sum - 7'(RING_UNITS)) : walk_step_pos_sum[5:0];
 
-  assign walk_words_left = 7'(walk_row_words_q - 9'({walk_col_q, 2'b00}));
+  assign walk_words_left = walk_row_words_q - ROW_WORDS_W'({walk_col_q, 2'b00});
 
   // walker state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,7 +236,8 @@ module fme_window_walker
           walk_count_q <= walk_cfg.ctu_count;
           walk_unit_limit_q <= DECIMATED ? UNIT_W'(walk_cfg.ctu_rows) :
               UNIT_W'(walk_cfg.cfg.height >> 2);
-          walk_row_words_q <= 9'((walk_cfg.cfg.width + 12'd15) >> 4);
+          walk_row_words_q <= ROW_WORDS_W'(walk_cfg.cfg.width >> 4) +
+              ROW_WORDS_W'(walk_cfg.cfg.width[3:0] != '0);
           walk_row_stride_q <= axi_addr_t'(walk_cfg.ctu_cols) << COL_SHIFT;
           walk_dep_q <= DECIMATED && walk_cfg.dep_valid && walk_cfg.dep_ref_dec[REF_INDEX];
           walk_dep_slot_q <= walk_cfg.dep_slot;
@@ -265,7 +266,8 @@ module fme_window_walker
           walk_pos_q <= walk_step_pos_q;
           walk_row_addr_q <= walk_step_addr_q;
           walk_row_index_q <= walk_step_index_q;
-          walk_words_q <= (walk_words_left > 7'd4) ? 3'd4 : walk_words_left[2:0];
+          walk_words_q <= (walk_words_left > ROW_WORDS_W'(CTU_WORDS)) ? 3'(CTU_WORDS) :
+              walk_words_left[2:0];
           if (walk_step_q == '0) begin
             walk_gate_free_q <= !prev_active_q || (walk_col_q >= prev_cols_q);
             walk_gate_seq_q <= prev_seq_q;
@@ -398,6 +400,6 @@ module fme_window_walker
   assign walk_landed = landed_q;
 
   logic unused_walk;
-  assign unused_walk = ^{walk_unit_q[UNIT_W-1:4], walk_words_left[6:3]};
+  assign unused_walk = ^{walk_unit_q[UNIT_W-1:4], walk_words_left[ROW_WORDS_W-1:3]};
 
 endmodule
