@@ -342,10 +342,10 @@ module fme_window
 
   // rings and read pipelines
   logic [REF_COUNT-1:0][FULL_BANKS-1:0] full_read_en;
-  logic [FULL_BANKS-1:0][12:0] full_read_addr;
+  logic [FULL_BANKS-1:0][FULL_ADDR_W-1:0] full_read_addr;
   word_t [REF_COUNT-1:0][FULL_BANKS-1:0] full_read_data;
   logic [REF_COUNT-1:0][DEC_BANKS-1:0] dec_read_en;
-  logic [7:0] dec_read_addr;
+  logic [DEC_ADDR_W-1:0] dec_read_addr;
   word_t [REF_COUNT-1:0][DEC_BANKS-1:0] dec_read_data;
 
   for (genvar ref_index = 0; ref_index < REF_COUNT; ref_index++) begin : g_ring

@@ -2,16 +2,16 @@ module fme_window_dec_read
   import fme_pkg::*;
   import fme_window_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic            [PIC_DIM_W-1:0]                pic_width,
-    input  logic            [PIC_DIM_W-1:0]                pic_height,
-    input  logic                                           me_win_dec_req_valid,
-    input  win_dec_req_t                                   me_win_dec_req,
-    output logic            [REF_COUNT-1:0][DEC_BANKS-1:0] read_en,
-    output logic            [          7:0]                read_addr,
-    input  word_t           [REF_COUNT-1:0][DEC_BANKS-1:0] read_data,
-    output win_dec_column_t                                win_me_dec_column
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic            [ PIC_DIM_W-1:0]                pic_width,
+    input  logic            [ PIC_DIM_W-1:0]                pic_height,
+    input  logic                                            me_win_dec_req_valid,
+    input  win_dec_req_t                                    me_win_dec_req,
+    output logic            [ REF_COUNT-1:0][DEC_BANKS-1:0] read_en,
+    output logic            [DEC_ADDR_W-1:0]                read_addr,
+    input  word_t           [ REF_COUNT-1:0][DEC_BANKS-1:0] read_data,
+    output win_dec_column_t                                 win_me_dec_column
 );
 
   localparam int D_W = PIC_DIM_W - 1;
@@ -106,7 +106,7 @@ module fme_window_dec_read
     end
   end
 
-  assign read_addr = 8'(s1_col_q >> 2);
+  assign read_addr = DEC_ADDR_W'(s1_col_q >> 2);
 
   logic s2_valid_q;
   logic s2_ref_q;

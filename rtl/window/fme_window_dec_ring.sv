@@ -4,21 +4,21 @@ module fme_window_dec_ring
 #(
     parameter int MAX_WIDTH = 3840
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        ring_beat_valid,
-    input  logic        [          3:0] ring_beat_index,
-    input  word_t                       ring_beat,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         ring_beat_valid,
+    input  logic        [           3:0] ring_beat_index,
+    input  word_t                        ring_beat,
     // placement fields only, the rest belongs to the other clients
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fill_burst_t                 ring_burst,
+    input  fill_burst_t                  ring_burst,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [DEC_BANKS-1:0] ring_rd_en,
-    input  logic        [          7:0] ring_rd_addr,
-    output word_t       [DEC_BANKS-1:0] ring_rd_data,
-    output logic                        ring_room,
-    output logic                        ring_tile_done,
-    output logic                        ring_item_landed
+    input  logic        [ DEC_BANKS-1:0] ring_rd_en,
+    input  logic        [DEC_ADDR_W-1:0] ring_rd_addr,
+    output word_t       [ DEC_BANKS-1:0] ring_rd_data,
+    output logic                         ring_room,
+    output logic                         ring_tile_done,
+    output logic                         ring_item_landed
 );
 
   localparam int BANK_DEPTH = MAX_WIDTH / WORD_SAMPLES;

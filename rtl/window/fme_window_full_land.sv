@@ -42,7 +42,7 @@ module fme_window_full_land
   logic beat_keep;
   logic beat_item_end;
   logic beat_last;
-  logic [12:0] beat_addr;
+  logic [FULL_ADDR_W-1:0] beat_addr;
 
   // bursts in request order
   fme_fifo #(
@@ -83,7 +83,7 @@ module fme_window_full_land
   assign beat_item_end = desc_head.item_end && beat_index_q[3:2] == 2'd3 &&
       (3'(beat_word) + 3'd1 == desc_head.words);
   assign beat_last = (beat_index_q == 4'hf);
-  assign beat_addr = 13'(beat_row * BANK_WORDS) + 13'(beat_col_word >> 3);
+  assign beat_addr = FULL_ADDR_W'(beat_row * BANK_WORDS) + FULL_ADDR_W'(beat_col_word >> 3);
   assign desc_pop = beat_valid_q && beat_last;
   assign land_burst_done = desc_pop;
 

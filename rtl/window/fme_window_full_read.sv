@@ -4,16 +4,16 @@ module fme_window_full_read
 #(
     parameter int MAX_WIDTH = 3840
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic          [ PIC_DIM_W-1:0]                 pic_width,
-    input  logic          [ PIC_DIM_W-1:0]                 pic_height,
-    input  logic                                           me_win_full_req_valid,
-    input  win_full_req_t                                  me_win_full_req,
-    output logic          [ REF_COUNT-1:0][FULL_BANKS-1:0] read_en,
-    output logic          [FULL_BANKS-1:0][          12:0] read_addr,
-    input  word_t         [ REF_COUNT-1:0][FULL_BANKS-1:0] read_data,
-    output win_full_row_t                                  win_me_full_row
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic          [ PIC_DIM_W-1:0]                  pic_width,
+    input  logic          [ PIC_DIM_W-1:0]                  pic_height,
+    input  logic                                            me_win_full_req_valid,
+    input  win_full_req_t                                   me_win_full_req,
+    output logic          [ REF_COUNT-1:0][ FULL_BANKS-1:0] read_en,
+    output logic          [FULL_BANKS-1:0][FULL_ADDR_W-1:0] read_addr,
+    input  word_t         [ REF_COUNT-1:0][ FULL_BANKS-1:0] read_data,
+    output win_full_row_t                                   win_me_full_row
 );
 
   localparam int FULL_WORDS = MAX_WIDTH / WORD_SAMPLES;
@@ -21,13 +21,13 @@ module fme_window_full_read
   localparam int X_W = PIC_DIM_W + 1;
   localparam int SPAN_SAMPLES = FULL_READ_WORDS * WORD_SAMPLES;
 
-  typedef logic [511:0][12:0] row_table_t;
+  typedef logic [511:0][FULL_ADDR_W-1:0] row_table_t;
 
   // bank address of the first word of ring row 8 i, for rows below 4096
   function automatic row_table_t build_row_table();
     row_table_t table_value;
     for (int i = 0; i < 512; i++) begin
-      table_value[i] = 13'((i % (FULL_RING_ROWS / 8)) * 8 * BANK_WORDS);
+      table_value[i] = FULL_ADDR_W'((i % (FULL_RING_ROWS / 8)) * 8 * BANK_WORDS);
     end
     return table_value;
   endfunction
@@ -39,7 +39,7 @@ module fme_window_full_read
   logic s1_ref_q;
   logic signed [X_W-1:0] s1_x_q;
   logic [1:0] s1_row_low_q;
-  logic [12:0] s1_row_base_q;
+  logic [FULL_ADDR_W-1:0] s1_row_base_q;
   logic [PIC_DIM_W-1:0] s1_last_col_q;
 
   // stage 2: alignment
@@ -96,7 +96,7 @@ module fme_window_full_read
         s1_x_q <= req_x_clamped;
         s1_row_low_q <= req_y_clamped[1:0];
         s1_row_base_q <= ROW_TABLE[req_y_clamped[PIC_DIM_W-1:3]] +
-            13'(req_y_clamped[2:0]) * 13'(BANK_WORDS);
+            FULL_ADDR_W'(req_y_clamped[2:0]) * FULL_ADDR_W'(BANK_WORDS);
         s1_last_col_q <= req_last_col[PIC_DIM_W-1:0];
       end
     end
@@ -104,14 +104,14 @@ module fme_window_full_read
 
   // stage 1: bank addresses
   logic signed [X_W-5:0] s1_word;
-  logic [12:0] s1_addr_base;
-  logic [12:0] s1_addr_next;
+  logic [FULL_ADDR_W-1:0] s1_addr_base;
+  logic [FULL_ADDR_W-1:0] s1_addr_next;
   logic [FULL_BANK_W-1:0] s1_rotate;
   logic signed [X_W-1:0] s1_right_limit;
   logic signed [X_W-5:0] s1_right_slot;
 
   assign s1_word = s1_x_q[X_W-1:4];
-  assign s1_addr_base = s1_row_base_q + 13'(signed'(s1_word[X_W-5:3]));
+  assign s1_addr_base = s1_row_base_q + FULL_ADDR_W'(signed'(s1_word[X_W-5:3]));
   assign s1_addr_next = s1_addr_base + 1'b1;
   assign s1_rotate = s1_word[2:0] + {s1_row_low_q[1:0], 1'b0};
   assign s1_right_limit = X_W'(s1_last_col_q) - s1_x_q;

@@ -4,16 +4,16 @@ module fme_window_full_ring
 #(
     parameter int MAX_WIDTH = 3840
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               ring_push_valid,
-    input  full_write_t                        ring_push,
-    input  logic        [FULL_BANKS-1:0]       ring_rd_en,
-    input  logic        [FULL_BANKS-1:0][12:0] ring_rd_addr,
-    output word_t       [FULL_BANKS-1:0]       ring_rd_data,
-    output logic                               ring_push_room,
-    output logic                               ring_drain,
-    output logic                               ring_item_landed
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          ring_push_valid,
+    input  full_write_t                                   ring_push,
+    input  logic        [FULL_BANKS-1:0]                  ring_rd_en,
+    input  logic        [FULL_BANKS-1:0][FULL_ADDR_W-1:0] ring_rd_addr,
+    output word_t       [FULL_BANKS-1:0]                  ring_rd_data,
+    output logic                                          ring_push_room,
+    output logic                                          ring_drain,
+    output logic                                          ring_item_landed
 );
 
   localparam int BANK_WORDS = MAX_WIDTH / WORD_SAMPLES / FULL_BANKS;
@@ -93,6 +93,15 @@ module fme_window_full_ring
     if (head_move) begin
       head_q <= buffer_out;
     end
+  end
+
+  // The row address takes the bank words of a ring row as a whole number, and the width
+  // field of a picture must reach the build's maximum.
+  if (((MAX_WIDTH % (WORD_SAMPLES * FULL_BANKS)) != 0) || (MAX_WIDTH >= 2 ** PIC_DIM_W))
+  begin : g_width_check
+    $error(
+        "maximum width %0d is not a whole number of bank rows below %0d", MAX_WIDTH, 2 ** PIC_DIM_W
+    );
   end
 
   // banks

@@ -23,6 +23,12 @@ package fme_window_pkg;
   localparam int CTU_WORDS = CTU_SIZE / WORD_SAMPLES;
   localparam int ROW_WORDS_W = PIC_DIM_W - $clog2(WORD_SAMPLES) + 1;
 
+  // ring bank addresses, wide enough for any picture width the geometry fields hold
+  localparam int FULL_ADDR_W = $clog2(
+      FULL_RING_ROWS * (2 ** PIC_DIM_W) / (WORD_SAMPLES * FULL_BANKS)
+  );
+  localparam int DEC_ADDR_W = $clog2((2 ** PIC_DIM_W) / WORD_SAMPLES);
+
   // decimated ring, words of four columns by four rows
   localparam int DEC_RING_ROWS = 48;
   localparam int DEC_GROUP_ROWS = 4;
@@ -64,7 +70,7 @@ package fme_window_pkg;
   typedef struct packed {
     word_t                  data;
     logic [FULL_BANK_W-1:0] bank;
-    logic [12:0]            addr;
+    logic [FULL_ADDR_W-1:0] addr;
     logic                   item_end;
   } full_write_t;
 
