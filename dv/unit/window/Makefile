@@ -20,6 +20,7 @@ SLANG     ?= slang
 # mixed: eight pictures of five sizes, back to back, with a dependency, an abort and a
 # picture without references. wide: two 640x328 pictures at the motion search's pace.
 # held: read requests refused for a long spell while the head leaves a cut-short picture.
+# widest: pictures as wide as the build allows, one of them with a part-filled last column.
 RUNS := \
   mixed_small:1:+ctu_cycles=200 \
   mixed_random_latency:2:+ctu_cycles=300+latency_min=20+latency_max=400+ready_percent=40 \
@@ -29,7 +30,9 @@ RUNS := \
   wide_steady:6:+ctu_cycles=2400+scenario=wide+steady_limit=2 \
   wide_steady_large:7:+ctu_cycles=2400+scenario=wide+steady_limit=2-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
   held_request:8:+ctu_cycles=300+scenario=held+hold_cycles=3000 \
-  held_request_large:9:+ctu_cycles=300+scenario=held+hold_cycles=3000-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
+  held_request_large:9:+ctu_cycles=300+scenario=held+hold_cycles=3000-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
+  widest:10:+ctu_cycles=300+scenario=widest \
+  widest_large:11:+ctu_cycles=300+scenario=widest-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
 
 run_name = $(word 1,$(subst :, ,$(1)))
 run_seed = $(word 2,$(subst :, ,$(1)))

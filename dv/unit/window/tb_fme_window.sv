@@ -7,11 +7,12 @@ module tb_fme_window #(
 
   import fme_pkg::*;
 
-  localparam int PLANE_W = 640;
+  localparam int NARROW_W = 640;
+  localparam int PLANE_W = (MAX_WIDTH > NARROW_W) ? MAX_WIDTH : NARROW_W;
   localparam int PLANE_H = 336;
   localparam int LUMA_PLANES = 14;
   localparam int FIELDS = 6;
-  localparam int FIELD_CTUS = 64;
+  localparam int FIELD_CTUS = 128;
   localparam int PICTURES = 16;
   localparam int CLIENTS = 2;
   localparam longint LUMA_BASE = 64'h01_0000_0000;
@@ -165,12 +166,23 @@ module tb_fme_window #(
     plane_width[plane]  = width;
     plane_height[plane] = height;
     for (int y = 0; y < PLANE_H; y++) begin
-      for (int x = 0; x < PLANE_W; x++) begin
+      for (int x = 0; x < NARROW_W; x++) begin
         luma[plane][y][x] = 10'($urandom);
       end
     end
     for (int y = 0; y < PLANE_H / 4; y++) begin
-      for (int x = 0; x < PLANE_W / 4; x++) begin
+      for (int x = 0; x < NARROW_W / 4; x++) begin
+        dec[plane][y][x] = 10'($urandom);
+      end
+    end
+    // columns of the wide planes come last, so the narrow planes draw the same samples
+    for (int y = 0; y < PLANE_H; y++) begin
+      for (int x = NARROW_W; x < width; x++) begin
+        luma[plane][y][x] = 10'($urandom);
+      end
+    end
+    for (int y = 0; y < PLANE_H / 4; y++) begin
+      for (int x = NARROW_W / 4; x < width / 4; x++) begin
         dec[plane][y][x] = 10'($urandom);
       end
     end
@@ -811,6 +823,17 @@ module tb_fme_window #(
       add_picture(256, 120, 2'b11, 1'b1, 2, 6, 3);
       add_picture(64, 64, 2'b11, 1'b0, 7, 7, 0);
       hold_picture = 0;
+    end else if (scenario == "widest") begin
+      // Two pictures as wide as the build allows, and between them one whose last CTU
+      // column is part filled and whose last CTU row is eight rows high.
+      fill_plane(0, MAX_WIDTH, 128);
+      fill_plane(1, MAX_WIDTH, 128);
+      fill_plane(2, MAX_WIDTH - 216, 72);
+      fill_plane(3, MAX_WIDTH - 216, 72);
+      fill_field(0, cols_of(MAX_WIDTH) * 2);
+      add_picture(MAX_WIDTH, 128, 2'b11, 1'b1, 0, 1, 0);
+      add_picture(MAX_WIDTH - 216, 72, 2'b11, 1'b0, 2, 3, 0);
+      add_picture(MAX_WIDTH, 128, 2'b11, 1'b1, 1, 0, 0);
     end else if (scenario == "wide") begin
       fill_plane(0, 640, 328);
       fill_plane(1, 640, 328);
