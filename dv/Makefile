@@ -82,10 +82,9 @@ PERF_ARGS_truth_vertical      = $(PERF_TRUTH)
 PERF_ARGS_truth_noise         = $(PERF_TRUTH)
 PERF_ARGS_truth_testsrc       = $(PERF_TRUTH)
 
-# Failing measurements kept in. Pictures 3,840 samples wide differ from the model at the
-# large build, and the test pattern misses the true-displacement share in the model itself,
-# because CTUs whose window reaches past the bottom edge pick a wrong coarse vector.
-PERF_KNOWN ?= perf-large-wide_pan perf-large-perf_2160p perf-large-perf_contexts_large perf-large-truth_testsrc
+# Failing measurements kept in. The test pattern misses the true-displacement share in the
+# model itself, because CTUs whose window reaches past the bottom edge pick a wrong coarse vector.
+PERF_KNOWN ?= perf-large-truth_testsrc
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
 # reference, the same case without the retune, with the memory and notify port held to fixed
