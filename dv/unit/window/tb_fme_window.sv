@@ -396,6 +396,21 @@ module tb_fme_window #(
     end
   end
 
+  // A read is told apart only by its address, so a plane or field that another picture in
+  // flight also reads, with no dependency, leaves the read unattributed and unchecked.
+  function automatic bit read_shared(int p, int plane, bit is_field);
+    for (int q = 0; q < picture_count; q++) begin
+      if (q != p && pic_dispatched[q] && !pic_ended[q]) begin
+        if (is_field ? (pictures[q].colmv_use && pictures[q].field == pictures[p].field) :
+            ((pictures[q].ref_use[0] && pictures[q].luma_plane[0] == plane) ||
+             (pictures[q].ref_use[1] && pictures[q].luma_plane[1] == plane))) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // reads that depend on a predecessor's output must wait for its acknowledgement
   task automatic check_dependency(int client, longint addr);
     for (int p = 0; p < picture_count; p++) begin
@@ -405,7 +420,8 @@ module tb_fme_window #(
         if (client == 1) begin
           offset = addr - dec_addr(pictures[p].luma_plane[1]);
           if (pictures[p].ref_use[1] && offset >= 0 && offset < 64'h10_0000) begin
-            if (!(pic_acked[d] > offset / 512 || pic_ended[d])) begin
+            if (!(pic_acked[d] > offset / 512 || pic_ended[d]) &&
+                !read_shared(p, pictures[p].luma_plane[1], 1'b0)) begin
               $error("decimated tile %0d of picture %0d read before its predecessor wrote it",
                      offset / 512, p);
               error_count++;
@@ -413,7 +429,7 @@ module tb_fme_window #(
           end
           offset = addr - field_addr(pictures[p].field);
           if (pictures[p].colmv_use && offset >= 0 && offset < 64'h10_0000) begin
-            if (!(pic_acked[d] > offset / 512 || pic_ended[d])) begin
+            if (!(pic_acked[d] > offset / 512 || pic_ended[d]) && !read_shared(p, 0, 1'b1)) begin
               $error("field entry %0d of picture %0d read before its predecessor wrote it",
                      offset / 512, p);
               error_count++;
