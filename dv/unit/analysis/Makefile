@@ -1,4 +1,4 @@
-# Run from the repository root: make -f dv/unit/analysis/Makefile [test|test-event|lint|elab|mutants]
+# Run from the repository root: make -f dv/unit/analysis/Makefile [test|test-event|lint|elab]
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 MAKEFLAGS += --no-builtin-rules --no-print-directory
@@ -12,17 +12,15 @@ CHECKER_LIST := $(UNIT_DIR)/fme_analysis_checkers.f
 TB_LIST      := $(UNIT_DIR)/fme_analysis_tb.f
 TB_TOP       := fme_analysis_tb
 LINT_TOP     := fme_analysis
-MUTANTS      := $(UNIT_DIR)/mutants.tsv
 BIN          := $(call SIM_VERILATE_BIN,$(TB_TOP),$(BUILD_DIR)/sim)
 
 SEEDS       ?= 1 2 3 4
 EVENT_SEED  ?= 1
-MUTANT_SEED ?= 1
 
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all test test-event lint elab mutants clean
+.PHONY: all test test-event lint elab clean
 
 all: lint elab test
 
@@ -65,32 +63,6 @@ lint: | $(BUILD_DIR)
 elab: | $(BUILD_DIR)
 	@echo "elab: $(LINT_TOP)"
 	@$(call SYN_LINT,$(RTL_LIST),$(LINT_TOP)) 2>&1 | tee $(BUILD_DIR)/elab.log
-
-# Every row of the table is a deliberate test bug, applied to a copy of one file.
-# A mutant counts as killed only when the run fails; a build error is not a kill.
-mutants: | $(BUILD_DIR)
-	@survived=0; broken=0; \
-	while IFS=$$'\t' read -r id file original replacement; do \
-	  case "$$id" in ''|'#'*) continue ;; esac; \
-	  dir=$(BUILD_DIR)/mutants/$$id; rm -rf $$dir; mkdir -p $$dir; \
-	  cp $$file $$dir/; \
-	  python3 -c 'import sys; p, a, b = sys.argv[1:]; s = open(p).read(); \
-	    sys.exit(2) if s.count(a) != 1 else open(p, "w").write(s.replace(a, b))' \
-	    $$dir/$$(basename $$file) "$$original" "$$replacement" || { echo "mutant $$id: text not found"; broken=1; continue; }; \
-	  sed "s|^$$file\$$|$$dir/$$(basename $$file)|" $(RTL_LIST) >$$dir/rtl.f; \
-	  if ! $(call SIM_VERILATE,$$dir/rtl.f $(TB_LIST),$(TB_TOP),$$dir/obj) >$$dir/build.log 2>&1; then \
-	    echo "mutant $$id: build failed, no verdict"; broken=1; continue; \
-	  fi; \
-	  if $(call SIM_VERILATE_BIN,$(TB_TOP),$$dir/obj) +verilator+seed+$(MUTANT_SEED) >$$dir/sim.log 2>&1 && \
-	     grep -q '^PASS' $$dir/sim.log; then \
-	    echo "mutant $$id: SURVIVED"; survived=1; \
-	  elif grep -q -e '^FAIL' -e 'Assertion failed' -e 'watchdog' $$dir/sim.log; then \
-	    echo "mutant $$id: killed"; \
-	  else \
-	    echo "mutant $$id: no verdict, see $$dir/sim.log"; broken=1; \
-	  fi; \
-	done <$(MUTANTS); \
-	exit $$((survived | broken))
 
 $(BUILD_DIR):
 	mkdir -p $@

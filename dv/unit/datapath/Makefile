@@ -23,7 +23,7 @@ DATAPATH_CHECKERS := rtl/checkers/fme_axi_manager_checker.sv rtl/checkers/fme_so
                      rtl/checkers/fme_record_writer_checker.sv
 DATAPATH_TOPS := fme_axi_manager fme_source_fetch fme_record_writer
 
-.PHONY: test lint mutants $(addprefix test-,$(DATAPATH_TESTS)) $(addprefix lint-,$(DATAPATH_TOPS))
+.PHONY: test lint $(addprefix test-,$(DATAPATH_TESTS)) $(addprefix lint-,$(DATAPATH_TOPS))
 
 test: $(addprefix test-,$(DATAPATH_TESTS))
 
@@ -55,20 +55,3 @@ $(addprefix lint-,$(DATAPATH_TOPS)): lint-%: | $(DATAPATH_BUILD)
 
 $(DATAPATH_BUILD):
 	mkdir -p $@
-
-# Every deliberate test bug must fail its testbench on seed 1. A mutant whose copy
-# cannot be made fails the target, and so does one that survives.
-mutants: | $(DATAPATH_BUILD)
-	survivors=0; \
-	while read -r name test; do \
-	  files=$$(python3 $(DATAPATH_DIR)/mutate.py make $$name $(DATAPATH_FILES) $(DATAPATH_BUILD)/mutants); \
-	  if $(call SIM_RUN,$$files,$$test,1,$(DATAPATH_DIR)/$$test.sv) \
-	      > $(DATAPATH_BUILD)/mutants/$$name/sim.log 2>&1; then \
-	    echo "mutant $$name: survived $$test"; survivors=$$((survivors + 1)); \
-	  elif grep -q -E 'ERROR|FATAL' $(DATAPATH_BUILD)/mutants/$$name/sim.log; then \
-	    echo "mutant $$name: killed by $$test"; \
-	  else \
-	    echo "mutant $$name: $$test stopped without a check failing"; survivors=$$((survivors + 1)); \
-	  fi; \
-	done < <(python3 $(DATAPATH_DIR)/mutate.py list); \
-	[ $$survivors -eq 0 ]

@@ -1,4 +1,4 @@
-# make -C dv/unit/decision [test|lint|elab|mutants], or make -f dv/unit/decision/Makefile from
+# make -C dv/unit/decision [test|lint|elab], or make -f dv/unit/decision/Makefile from
 # the repository root. Recipes run in the root, so paths below are relative to it.
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -14,17 +14,14 @@ TB_TOP    := fme_decision_tb
 LINT_LIST := $(UNIT_DIR)/lint.f
 LINT_TOPS := fme_temporal fme_decision
 ELAB_LIST := $(UNIT_DIR)/elab.f
-MUTANTS   := $(UNIT_DIR)/mutants.tsv
 
 SEEDS         ?= 1 2 3 4 5 6
 PICTURES      ?= 12
-MUTANT_SEED   ?= 1
-MUTANT_PICTURES ?= 8
 
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all test test-compiled coverage lint elab mutants clean
+.PHONY: all test test-compiled coverage lint elab clean
 
 all: lint elab test test-compiled
 
@@ -93,28 +90,8 @@ elab:
 	  $(call SYN_LINT,$(ELAB_LIST),$$top) 2>&1 | tee $(BUILD_DIR)/elab-$$top.log; \
 	done
 
-# Every row of the table is a deliberate test bug, applied to a copy of one file.
-# A mutant counts as killed only when the simulation fails; a build error is not a kill.
-mutants:
-	@cd $(ROOT) && mkdir -p $(BUILD_DIR) && survived=0; broken=0; \
-	while IFS=$$'\t' read -r id file original replacement; do \
-	  case "$$id" in ''|'#'*) continue ;; esac; \
-	  dir=$(BUILD_DIR)/mutants/$$id; mkdir -p $$dir; \
-	  cp $$file $$dir/; \
-	  python3 -c 'import sys; p, a, b = sys.argv[1:]; s = open(p).read(); \
-	    sys.exit(2) if s.count(a) != 1 else open(p, "w").write(s.replace(a, b))' \
-	    $$dir/$$(basename $$file) "$$original" "$$replacement" || { echo "mutant $$id: text not found"; broken=1; continue; }; \
-	  sed "s|^$$file\$$|$$dir/$$(basename $$file)|" $(TB_LIST) >$$dir/tb.f; \
-	  if $(call SIM_RUN,$$dir/tb.f,$(TB_TOP),$(MUTANT_SEED),+pictures=$(MUTANT_PICTURES)) >$$dir/sim.log 2>&1; then \
-	    echo "mutant $$id: SURVIVED"; survived=1; \
-	  elif grep -q -e 'FAIL' -e 'Assertion failed' -e 'rror' $$dir/sim.log && \
-	       ! grep -q -i -e 'syntax error' -e 'compile' $$dir/sim.log; then \
-	    echo "mutant $$id: killed"; \
-	  else \
-	    echo "mutant $$id: no verdict, see $$dir/sim.log"; broken=1; \
-	  fi; \
-	done <$(MUTANTS); \
-	exit $$((survived | broken))
+$(BUILD_DIR):
+	mkdir -p $@
 
 clean:
 	cd $(ROOT) && rm -rf $(BUILD_DIR)

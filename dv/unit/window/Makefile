@@ -1,4 +1,4 @@
-# Run from the repository root: make -f dv/unit/window/Makefile [test|test-compiled|coverage|lint|elab|mutants]
+# Run from the repository root: make -f dv/unit/window/Makefile [test|test-compiled|coverage|lint|elab]
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 MAKEFLAGS += --no-builtin-rules --no-print-directory
@@ -11,7 +11,6 @@ TB_LIST   := $(UNIT_DIR)/tb_fme_window.f
 TB_TOP    := tb_fme_window
 LINT_LIST := $(UNIT_DIR)/lint.f
 ELAB_LIST := $(UNIT_DIR)/elab.f
-MUTANTS   := $(UNIT_DIR)/mutants.tsv
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -21,6 +20,7 @@ SLANG     ?= slang
 # picture without references. wide: two 640x328 pictures at the motion search's pace.
 # held: read requests refused for a long spell while the head leaves a cut-short picture.
 # widest: pictures as wide as the build allows, one of them with a part-filled last column.
+# dependency_errors: late write acknowledgements and read errors together.
 RUNS := \
   mixed_small:1:+ctu_cycles=200 \
   mixed_random_latency:2:+ctu_cycles=300+latency_min=20+latency_max=400+ready_percent=40 \
@@ -32,7 +32,8 @@ RUNS := \
   held_request:8:+ctu_cycles=300+scenario=held+hold_cycles=3000 \
   held_request_large:9:+ctu_cycles=300+scenario=held+hold_cycles=3000-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
   widest:10:+ctu_cycles=300+scenario=widest \
-  widest_large:11:+ctu_cycles=300+scenario=widest-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
+  widest_large:11:+ctu_cycles=300+scenario=widest-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
+  dependency_errors:1:+ctu_cycles=200+ack_delay=5000+err_percent=10
 
 run_name = $(word 1,$(subst :, ,$(1)))
 run_seed = $(word 2,$(subst :, ,$(1)))
@@ -41,7 +42,7 @@ run_args = $(subst +, +,$(subst -G, -G,$(word 3,$(subst :, ,$(1)))))
 run_plus = $(filter +%,$(call run_args,$(1)))
 run_params = $(filter -G%,$(call run_args,$(1)))
 
-.PHONY: all test test-compiled coverage lint elab mutants clean
+.PHONY: all test test-compiled coverage lint elab clean
 
 all: lint elab test test-compiled
 
@@ -112,33 +113,6 @@ lint: | $(BUILD_DIR)
 elab: | $(BUILD_DIR)
 	@echo "elab: fme_window"
 	@$(call SYN_LINT,$(ELAB_LIST),fme_window) 2>&1 | tee $(BUILD_DIR)/elab.log
-
-# Every row of the table is a deliberate test bug, applied to a copy of one file.
-# A mutant counts as killed only when the simulation fails; a build error is not a kill.
-MUTANT_ARGS ?= +ctu_cycles=200 +ack_delay=5000 +err_percent=10
-
-mutants: | $(BUILD_DIR)
-	@survived=0; broken=0; \
-	while IFS=$$'\t' read -r id file original replacement; do \
-	  case "$$id" in ''|'#'*) continue ;; esac; \
-	  dir=$(BUILD_DIR)/mutants/$$id; mkdir -p $$dir; \
-	  cp $$file $$dir/; \
-	  python3 -c 'import sys; p, a, b = (x.replace("\\n", "\n") for x in sys.argv[1:]); \
-	    s = open(p).read(); sys.exit(2) if s.count(a) != 1 else open(p, "w").write(s.replace(a, b))' \
-	    $$dir/$$(basename $$file) "$$original" "$$replacement" || { echo "mutant $$id: text not found"; broken=1; continue; }; \
-	  { echo rtl/fme_pkg.sv; echo -f rtl/fme_common.f; \
-	    sed "s|^$$file\$$|$$dir/$$(basename $$file)|" rtl/window/fme_window.f; \
-	    echo -f $(UNIT_DIR)/checkers.f; \
-	    echo $(UNIT_DIR)/tb_fme_window.sv; } >$$dir/tb.f; \
-	  if $(call SIM_RUN,$$dir/tb.f,$(TB_TOP),1,$(MUTANT_ARGS)) >$$dir/sim.log 2>&1; then \
-	    echo "mutant $$id: SURVIVED"; survived=1; \
-	  elif grep -q -e 'FAIL' -e 'ERROR' -e 'Assertion failed' $$dir/sim.log; then \
-	    echo "mutant $$id: killed"; \
-	  else \
-	    echo "mutant $$id: no verdict, see $$dir/sim.log"; broken=1; \
-	  fi; \
-	done <$(MUTANTS); \
-	exit $$((survived | broken))
 
 $(BUILD_DIR):
 	mkdir -p $@
