@@ -158,8 +158,8 @@ $(BUILD_DIR)/formal:
 
 # drawn mutants, deliberate test bugs, each run on its own copy of the tree
 MUTANT_JOBS ?= 3
-# equivalent by reading, with their eqy proofs undecided in the time allowed
-MUTANT_KNOWN ?= 8 19 24 25
+# survivors listed as known issues, each with its reason in the README
+MUTANT_KNOWN ?=
 .PHONY: mutants
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants

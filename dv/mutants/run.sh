@@ -41,14 +41,14 @@ for id in "${ids[@]}"; do
 
   if [ "$test" = equiv ]; then
     if MUTANT_BUILD="$work" bash dv/mutants/equiv.sh "$id" >"$work/e$id.log" 2>&1; then
-      echo "mutant $id: proved equivalent by eqy ($class, $file:$line)"
+      echo "mutant $id: equivalent, $(tail -n 1 "$work/e$id.log" | sed 's/^equiv [0-9]*: //') ($class, $file:$line)"
       proved=$((proved + 1))
     else
       if [[ "$known" == *" $id "* ]]; then
-        echo "mutant $id: survived, listed as a known issue, not proved equivalent by eqy ($class, $file:$line)"
+        echo "mutant $id: survived, listed as a known issue, not proved equivalent ($class, $file:$line)"
         known_survived=$((known_survived + 1))
       else
-        echo "mutant $id: SURVIVED, not proved equivalent by eqy ($class, $file:$line)"
+        echo "mutant $id: SURVIVED, not proved equivalent ($class, $file:$line)"
         survived=$((survived + 1))
       fi
     fi
