@@ -147,9 +147,11 @@ formal: | $(BUILD_DIR)/formal
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# line and branch coverage of rtl/ from Verilator's counters
-# Figures under the target are reported but do not fail the target. A step that does
-# not build, run or pass does.
+# line and branch coverage of rtl/ from Verilator's counters, and the cover points of
+# the test plan at both builds
+# Lines or branches under 90%, a listed cover point that no run hit and that the plan
+# does not name as a known gap, and a step that does not build, run or pass all fail
+# the target.
 coverage:
 	dv/scripts/coverage.sh $(BUILD_DIR)/coverage
 

@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from a merged Verilator coverage file.
+"""Line and branch coverage of rtl/ and the cover points of the test plan.
 
-usage: coverage_report.py MERGED.dat STEPS.txt
+usage: coverage_report.py MERGED.dat STEPS.txt TEST_PLAN.rst [BUILD=POINTS.dat ...]
+
+Exits 1 when lines or branches fall under the target, or when a cover point of the
+plan was not hit at a build it names and the plan does not list it as a known gap.
 """
 
 import glob
@@ -46,8 +49,87 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+POINT_ROW = re.compile(r"^``(cov_\w+)``\s+(both|large|small)(?:\s|$)")
+GAP_ROW = re.compile(r"^``(cov_\w+)``\s+(\S.*)$")
+
+
+def plan_points(path):
+    """Points of the plan's cover point table, with their builds, and its known gaps."""
+    points = {}
+    gaps = {}
+    section = ""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    for index, text in enumerate(lines):
+        if index + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[index + 1]):
+            section = text.strip().lower()
+        if section == "cover points":
+            match = POINT_ROW.match(text)
+            if match:
+                builds = match.group(2)
+                points[match.group(1)] = ["large", "small"] if builds == "both" else [builds]
+        elif section == "known gaps":
+            match = GAP_ROW.match(text)
+            if match:
+                gaps[match.group(1)] = match.group(2).strip()
+    return points, gaps
+
+
+def user_points(path):
+    """Hit counts of the named cover points in one coverage file, summed over instances."""
+    counts = defaultdict(int)
+    with open(path) as handle:
+        for text in handle:
+            match = ENTRY.match(text.strip())
+            if not match:
+                continue
+            point = fields(match.group(1))
+            if point.get("t") == "user" and point.get("o", "").startswith("cov_"):
+                counts[point["o"]] += int(match.group(2))
+    return counts
+
+
+def report_points(plan, builds):
+    points, gaps = plan_points(plan)
+    counts = {build: user_points(path) for build, path in builds.items()}
+    print("cover points of the test plan, hits at each build:")
+    failures = [] if points else ["the test plan lists no cover points"]
+    hit = 0
+    for name in sorted(points):
+        cells = []
+        missed = []
+        for build in points[name]:
+            if build not in counts:
+                cells.append(f"{build} no data")
+                missed.append(build)
+                continue
+            hits = counts[build].get(name)
+            cells.append(f"{build} {'absent' if hits is None else hits}")
+            if not hits:
+                missed.append(build)
+        if not missed:
+            verdict = "hit"
+            hit += 1
+        elif name in gaps:
+            verdict = f"not hit, known gap: {gaps[name]}"
+        else:
+            verdict = "NOT HIT"
+            failures.append(name)
+        print(f"  {name:<38} {', '.join(cells):<28} {verdict}")
+    for name in sorted(set(gaps) - set(points)):
+        print(f"  {name:<38} listed as a known gap but not in the cover point table")
+        failures.append(name)
+    print(f"cover points: {len(points)} listed, {hit} hit, {len(failures)} not hit and not known")
+    print()
+    return failures
+
+
 def main():
-    merged, steps = sys.argv[1:3]
+    if len(sys.argv) < 4:
+        print(__doc__, file=sys.stderr)
+        return 2
+    merged, steps, plan = sys.argv[1:4]
+    builds = dict(argument.split("=", 1) for argument in sys.argv[4:])
 
     # points merged over instances, hit when any instance ran them
     branches = defaultdict(int)
@@ -122,6 +204,8 @@ def main():
             print(f"  {path}:{line} branch {arm}")
         print()
 
+    point_failures = report_points(plan, builds)
+
     print("steps:")
     with open(steps) as handle:
         for text in handle:
@@ -134,8 +218,10 @@ def main():
               if figure < TARGET]
     if misses:
         print(f"below the {TARGET:.0f}% target: {', '.join(misses)}")
+    if point_failures:
+        print(f"cover points not hit: {', '.join(point_failures)}")
     print(f"coverage: lines={line_figure:.1f}% branches={branch_figure:.1f}%")
-    return 0 if line_total and branch_total else 1
+    return 0 if line_total and branch_total and not misses and not point_failures else 1
 
 
 if __name__ == "__main__":

@@ -22,3 +22,4 @@ rtl/checkers/fme_datapath_binds.sv
 rtl/checkers/fme_job_binds.sv
 rtl/checkers/fme_motion_binds.sv
 rtl/checkers/fme_formal_twins.sv
+rtl/checkers/fme_cover_points.sv

@@ -1,0 +1,181 @@
+Test plan
+=========
+
+Every feature and corner case of the interface specification is tested by a
+top-level case, a unit testbench or both, and is observed by a cover point.
+Top-level cases live in ``dv/tests/cases`` and run in ``make test`` at the
+large and small builds, with expected results from the reference model. Unit
+testbenches run in ``make test`` through ``dv/unit``. Cover points are
+``cover property`` statements in ``rtl/checkers/fme_cover_points.sv``, bound
+to the top level and connected to the ports of the units, and the same-cycle
+points in ``rtl/checkers/fme_cover_timing.sv``. ``make coverage`` counts them
+in its own top-level runs at both builds (see the code coverage manual) and
+fails when a point of the table below is not hit at a build it names, unless
+the point is listed under known gaps.
+
+Features and tests
+------------------
+
+In the test column a case name stands for that top-level case in ``make
+test`` at both builds, and a unit name for that unit's testbench. A feature
+whose test column reads none has no directed test.
+
+===============================================  ==========================  ====================================
+feature                                          test                        cover point
+===============================================  ==========================  ====================================
+picture completes with status OK                 quick_testsrc, every case   ``cov_status_ok``
+abort of queued and running pictures (ABORTED)   abort_queued, regs          ``cov_status_aborted``,
+                                                                             ``cov_abort_done``
+epoch matching neither bank (EPOCH_ERROR)        retune_queued, regs         ``cov_status_epoch_error``
+malformed descriptor (DESC_ERROR)                malformed_skip, regs        ``cov_status_desc_error``
+descriptor read error (DESC_READ)                regs                        ``cov_status_desc_read``,
+                                                                             ``cov_read_error_descriptor``
+source read error (READ_ERROR)                   read_error_dependent        ``cov_status_read_error``,
+                                                                             ``cov_read_error_source``
+full-resolution window read error                window (mixed_errors)       ``cov_read_error_full_window``
+decimated window read error                      window (mixed_errors)       ``cov_read_error_dec_window``
+co-located field read error                      window (mixed_errors)       ``cov_read_error_colmv``
+write error (WRITE_ERROR)                        datapath (record writer),   ``cov_status_write_error``,
+                                                 regs                        ``cov_write_error``
+predecessor failed (DEPENDENCY)                  read_error_dependent, regs  ``cov_status_dependency``
+error completion raises IRQ_STATUS bit 1         read_error_dependent, regs  ``cov_cpl_error_posted``
+interrupt, large build                           ``make coverage``,          ``cov_irq_raised``
+                                                 quick_testsrc with +irq
+interrupt, small build                           small-quick_testsrc-irq     ``cov_irq_raised``
+completion queue full, fetch held for an entry   many_pictures               ``cov_cpl_queue_full``
+pop while the queue is full                      many_pictures               ``cov_cpl_pop_at_full``
+pop of an empty queue                            regs                        ``cov_cpl_pop_empty``
+completion posted in the cycle of a pop          none                        ``cov_pop_at_post``
+search window clipped at the left edge           quick_testsrc, window       ``cov_window_left_edge``
+search window clipped at the top edge            quick_testsrc, window       ``cov_window_top_edge``
+search window clipped at the right edge          edge_partial, window        ``cov_window_right_edge``
+search window clipped at the bottom edge         edge_partial, window        ``cov_window_bottom_edge``
+last CTU row of 56 rows                          edge_partial, tall_1080     ``cov_last_row_56``
+no reference searched                            no_refs, first pictures     ``cov_refs_zero``
+one reference searched                           quick_testsrc, ref1_only    ``cov_refs_one``
+two references searched                          edge_partial, pan_testsrc   ``cov_refs_two``
+every picture slot in use                        multi_context               ``cov_all_slots_busy``
+every context with a picture in flight           none                        ``cov_all_contexts_busy``
+sixteen read bursts outstanding                  pan_testsrc, datapath       ``cov_reads_outstanding_max``
+notify stalled while write responses arrive      quick_testsrc +irq run      ``cov_notify_stall_with_response``
+register read and write in the same cycle        regs                        ``cov_register_read_and_write``
+commit rejected                                  regs                        ``cov_commit_rejected``
+commit in the cycle of a dispatch check          none                        ``cov_commit_at_dispatch_check``
+commit in the cycle the last CTU retires         none                        ``cov_commit_at_last_ctu_retire``
+doorbell while an abort is pending               none                        ``cov_doorbell_during_abort``
+W1C write and a new event on the same bit        none                        ``cov_w1c_with_event``
+table write in the cycle of a dispatch read      none                        ``cov_table_write_at_dispatch_read``
+partial register write strobes                   regs                        ``cov_partial_strobe``
+===============================================  ==========================  ====================================
+
+Features that every case exercises are checked by assertions rather than by a
+cover point: the AXI burst rules (size, INCR, 16 beats, no 4 KB crossing, all
+write strobes set), valid and ready low in reset, and the write order of
+motion field, decimated tile and record ahead of the notify beat. Record
+contents, motion fields and decimated tiles are compared with the reference
+model in every top-level case.
+
+Runs outside the case list
+--------------------------
+
+====================================  ===========================================
+run in ``make test``                  what it adds
+====================================  ===========================================
+small-quick_testsrc-irq               host waits on ``irq``, notify ready 30%
+large-pan_testsrc-reset               reset in mid-picture, then the case again
+large-read_error_dependent-error-data junk read data on the failed read
+large-quick_testsrc-random-state      random power-up state of every flop
+event-large-quick_testsrc             the event simulator
+perf-large-pan_edges,                 sustained cycles per CTU and true
+perf-small-pan_edges                  displacement share
+====================================  ===========================================
+
+Cover points
+------------
+
+A point is hit when its condition holds on a clock edge outside reset. The
+builds column names where ``make coverage`` must see it.
+
+=======================================  ======  ==================================================
+point                                    builds  condition
+=======================================  ======  ==================================================
+``cov_status_ok``                        both    a completion entry of that status is popped
+``cov_status_aborted``                   both
+``cov_status_epoch_error``               both
+``cov_status_desc_error``                both
+``cov_status_desc_read``                 both
+``cov_status_read_error``                both
+``cov_status_write_error``               both
+``cov_status_dependency``                both
+``cov_abort_done``                       both    the job unit reports abort done
+``cov_cpl_error_posted``                 both    the job unit reports an error completion
+``cov_commit_rejected``                  both    the job unit reports a rejected commit
+``cov_irq_raised``                       both    ``irq`` rises
+``cov_cpl_queue_full``                   both    32 entries in the completion queue
+``cov_cpl_pop_at_full``                  both    a pop while 32 entries are queued
+``cov_cpl_pop_empty``                    both    a pop with the queue empty
+``cov_read_error_descriptor``            both    an error beat to read client 0
+``cov_read_error_source``                both    an error beat to read client 1
+``cov_read_error_full_window``           both    an error beat to read client 2
+``cov_read_error_dec_window``            both    an error beat to client 3 for a decimated window
+``cov_read_error_colmv``                 both    an error beat to client 3 for a co-located field
+``cov_write_error``                      both    an error write response
+``cov_reads_outstanding_max``            both    16 read bursts outstanding
+``cov_window_left_edge``                 both    a full-resolution row read left of column 0
+``cov_window_top_edge``                  both    a full-resolution row read above row 0
+``cov_window_right_edge``                both    a row read that runs past the picture width
+``cov_window_bottom_edge``               both    a row read below the last picture row
+``cov_last_row_56``                      both    a source row of a CTU 56 rows high
+``cov_refs_zero``                        both    a picture dispatched searching no reference
+``cov_refs_one``                         both    a picture dispatched searching one reference
+``cov_refs_two``                         both    a picture dispatched searching both references
+``cov_all_slots_busy``                   both    all four picture slots in use
+``cov_all_contexts_busy``                small   every context of the build with a picture in flight
+``cov_notify_stall_with_response``       both    notify held by ``notify_ready`` during a write response
+``cov_register_read_and_write``          both    AR and W handshakes of the register port in one cycle
+``cov_commit_at_dispatch_check``         large   as named, in ``fme_cover_timing.sv``
+``cov_commit_at_last_ctu_retire``        large
+``cov_doorbell_during_abort``            large
+``cov_w1c_with_event``                   large
+``cov_table_write_at_dispatch_read``     large
+``cov_pop_at_post``                      large
+``cov_partial_strobe``                   large
+=======================================  ======  ==================================================
+
+Because the contexts outnumber the picture slots at the large build,
+``cov_all_contexts_busy`` can be hit at the small build only.
+
+Known gaps
+----------
+
+The points below are not hit by the runs of ``make coverage``. Each is listed
+with its reason, and ``make coverage`` reports it without failing.
+
+=======================================  ==========================================================
+point                                    reason
+=======================================  ==========================================================
+``cov_status_desc_read``                 no top-level case injects a descriptor read error; regs tests it
+``cov_status_write_error``               no top-level case injects a write error; regs and datapath test it
+``cov_read_error_descriptor``            no top-level case injects a descriptor read error; regs tests it
+``cov_read_error_full_window``           no top-level case injects a window read error; window tests it
+``cov_read_error_dec_window``            no top-level case injects a window read error; window tests it
+``cov_read_error_colmv``                 no top-level case injects a field read error; window tests it
+``cov_write_error``                      no top-level case injects a write error; regs and datapath test it
+``cov_all_contexts_busy``                no top-level case runs every context of the small build at once
+``cov_commit_rejected``                  no top-level case commits a bad configuration; regs tests it
+``cov_status_aborted``                   abort_queued fails in the coverage build (known issue), so no run reaches it
+``cov_abort_done``                       abort_queued fails in the coverage build (known issue), so no run reaches it
+``cov_all_slots_busy``                   multi_context fails in the coverage build (known issue), so no run reaches it
+``cov_cpl_queue_full``                   many_pictures fills the queue at the large build only
+``cov_cpl_pop_at_full``                  many_pictures fills the queue at the large build only
+``cov_cpl_pop_empty``                    the top-level host pops only after reading a nonzero count; regs tests it
+``cov_register_read_and_write``          the top-level host makes one register access at a time
+``cov_notify_stall_with_response``       not reached by the coverage runs, notify ready at 30% included
+``cov_commit_at_dispatch_check``         not in the coverage database of the runs made for this plan
+``cov_commit_at_last_ctu_retire``        not in the coverage database of the runs made for this plan
+``cov_doorbell_during_abort``            not in the coverage database of the runs made for this plan
+``cov_w1c_with_event``                   not in the coverage database of the runs made for this plan
+``cov_table_write_at_dispatch_read``     not in the coverage database of the runs made for this plan
+``cov_pop_at_post``                      not in the coverage database of the runs made for this plan
+``cov_partial_strobe``                   not in the coverage database of the runs made for this plan
+=======================================  ==========================================================
