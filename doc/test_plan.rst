@@ -1,8 +1,9 @@
 Test plan
 =========
 
-Every feature and corner case of the interface specification is tested by a
-top-level case, a unit testbench or both, and is observed by a cover point.
+Each feature and corner case of the interface specification is listed below
+with the top-level case or unit testbench that tests it and the cover point
+that observes it.
 Top-level cases live in ``dv/tests/cases`` and run in ``make test`` at the
 large and small builds, with expected results from the reference model. Unit
 testbenches run in ``make test`` through ``dv/unit``. Cover points are
@@ -82,7 +83,7 @@ Runs outside the case list
 run in ``make test``                  what it adds
 ====================================  ===========================================
 small-quick_testsrc-irq               host waits on ``irq``, notify ready 30%
-large-pan_testsrc-reset               reset in mid-picture, then the case again
+large-pan_testsrc-reset               reset asserted at cycle 3000, in mid-picture
 large-read_error_dependent-error-data junk read data on the failed read
 large-quick_testsrc-random-state      random power-up state of every flop
 event-large-quick_testsrc             the event simulator
