@@ -46,7 +46,7 @@ interrupt, small build                           small-quick_testsrc-irq     ``c
 completion queue full, fetch held for an entry   many_pictures               ``cov_cpl_queue_full``
 pop while the queue is full                      many_pictures               ``cov_cpl_pop_at_full``
 pop of an empty queue                            regs                        ``cov_cpl_pop_empty``
-completion posted in the cycle of a pop          none                        ``cov_pop_at_post``
+completion posted in the cycle of a pop          same_cycle_registers        ``cov_pop_at_post``
 search window clipped at the left edge           quick_testsrc, window       ``cov_window_left_edge``
 search window clipped at the top edge            quick_testsrc, window       ``cov_window_top_edge``
 search window clipped at the right edge          edge_partial, window        ``cov_window_right_edge``
@@ -61,12 +61,12 @@ sixteen read bursts outstanding                  pan_testsrc, datapath       ``c
 notify stalled while write responses arrive      quick_testsrc +irq run      ``cov_notify_stall_with_response``
 register read and write in the same cycle        regs                        ``cov_register_read_and_write``
 commit rejected                                  regs                        ``cov_commit_rejected``
-commit in the cycle of a dispatch check          none                        ``cov_commit_at_dispatch_check``
-commit in the cycle the last CTU retires         none                        ``cov_commit_at_last_ctu_retire``
-doorbell while an abort is pending               none                        ``cov_doorbell_during_abort``
-W1C write and a new event on the same bit        none                        ``cov_w1c_with_event``
-table write in the cycle of a dispatch read      none                        ``cov_table_write_at_dispatch_read``
-partial register write strobes                   regs                        ``cov_partial_strobe``
+commit in the cycle of a dispatch check          commit_at_dispatch          ``cov_commit_at_dispatch_check``
+commit in the cycle the last CTU retires         commit_at_retire            ``cov_commit_at_last_ctu_retire``
+doorbell while an abort is pending               doorbell_in_abort           ``cov_doorbell_during_abort``
+W1C write and a new event on the same bit        same_cycle_registers        ``cov_w1c_with_event``
+table write in the cycle of a dispatch read      commit_at_dispatch          ``cov_table_write_at_dispatch_read``
+partial register write strobes                   same_cycle_registers, regs  ``cov_partial_strobe``
 ===============================================  ==========================  ====================================
 
 Features that every case exercises are checked by assertions rather than by a
@@ -172,11 +172,4 @@ point                                    reason
 ``cov_cpl_pop_empty``                    the top-level host pops only after reading a nonzero count; regs tests it
 ``cov_register_read_and_write``          the top-level host makes one register access at a time
 ``cov_notify_stall_with_response``       not reached by the coverage runs, notify ready at 30% included
-``cov_commit_at_dispatch_check``         not in the coverage database of the runs made for this plan
-``cov_commit_at_last_ctu_retire``        not in the coverage database of the runs made for this plan
-``cov_doorbell_during_abort``            not in the coverage database of the runs made for this plan
-``cov_w1c_with_event``                   not in the coverage database of the runs made for this plan
-``cov_table_write_at_dispatch_read``     not in the coverage database of the runs made for this plan
-``cov_pop_at_post``                      not in the coverage database of the runs made for this plan
-``cov_partial_strobe``                   not in the coverage database of the runs made for this plan
 =======================================  ==========================================================

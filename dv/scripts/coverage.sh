@@ -138,7 +138,8 @@ fi
 # the test plan, each run as case:plusarg:plusarg
 top_runs=${COVERAGE_TOP_RUNS:-quick_testsrc quick_testsrc:+irq:+notify_ready=30 malformed_skip
   abort_queued:+latency=200 read_error_dependent retune_queued edge_partial multi_context
-  many_pictures}
+  many_pictures same_cycle_registers commit_at_dispatch:+latency=40 commit_at_retire
+  doorbell_in_abort:+latency=200}
 # These two fail in this build, with and without the cover points, because some of
 # their pictures get no completion entry. They stay in and are listed as known
 # issues, so their failure is reported but does not fail the target.
