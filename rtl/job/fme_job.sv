@@ -123,6 +123,7 @@ module fme_job
   logic sched_slot_alloc;
   logic [SLOT_W-1:0] sched_slot_alloc_slot;
   slot_t sched_slot_alloc_cfg;
+  logic sched_slot_pred_failed;
   logic [SLOT_COUNT-1:0] slot_busy;
   logic [SLOT_COUNT-1:0] slot_release;
   logic [SLOT_COUNT-1:0] slot_fail;
@@ -290,6 +291,7 @@ module fme_job
       .sched_slot_alloc_o      (sched_slot_alloc),
       .sched_slot_alloc_slot_o (sched_slot_alloc_slot),
       .sched_slot_alloc_cfg_o  (sched_slot_alloc_cfg),
+      .sched_slot_pred_failed_o(sched_slot_pred_failed),
       .sf_job_pic_started_valid(sf_job_pic_started_valid),
       .sf_job_pic_started_slot (sf_job_pic_started_slot),
       .job_sf_pic_valid        (job_sf_pic_valid),
@@ -308,6 +310,7 @@ module fme_job
       .sched_slot_alloc_i      (sched_slot_alloc),
       .sched_slot_alloc_slot_i (sched_slot_alloc_slot),
       .sched_slot_alloc_cfg_i  (sched_slot_alloc_cfg),
+      .sched_slot_pred_failed_i(sched_slot_pred_failed),
       .sched_cpl_hold_i        (sched_cpl_hold),
       .ctx_job_abort_pending_i (ctx_abort_pending),
       .sf_job_ctu_start_valid  (sf_job_ctu_start_valid),

@@ -30,6 +30,7 @@ module fme_job_dispatch
     output logic                   sched_slot_alloc_o,
     output logic  [    SLOT_W-1:0] sched_slot_alloc_slot_o,
     output slot_t                  sched_slot_alloc_cfg_o,
+    output logic                   sched_slot_pred_failed_o,
 
     // picture queues
     input  logic              sf_job_pic_started_valid,
@@ -52,6 +53,8 @@ module fme_job_dispatch
   logic [CONTEXTS-1:0] last_started_q;
   logic [CONTEXTS-1:0] last_failed_q;
   logic [CONTEXTS-1:0] dispatched_q;
+  logic [CONTEXTS-1:0] last_live;
+  axi_addr_t [CONTEXTS-1:0] last_dec_addr_q;
 
   // select stage
   logic [SLOT_COUNT-1:0] slot_free;
@@ -82,10 +85,11 @@ module fme_job_dispatch
   logic [SLOT_W-1:0] s2_slot_q;
   axi_addr_t s2_out_addr_q;
   slot_t s2_slot_cfg_q;
+  logic s2_prev_failed_q;
+  logic [REF_COUNT-1:0] s2_pred_dec_match;
   axi_addr_t s2_mfield_addr;
   axi_addr_t s2_dec_addr;
   axi_addr_t s2_count_2048;
-  axi_addr_t pred_dec_addr;
   axi_addr_t pred_mfield_addr;
 
   // The queue counts and input readies are watched by the checker only.
@@ -108,6 +112,14 @@ module fme_job_dispatch
       if (slot_free[s]) begin
         slot_pick = SLOT_W'(s);
       end
+    end
+  end
+
+  // A predecessor granted its completion in the cycle before the pick is no longer named,
+  // because the grant that would release its successor has already passed.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      last_live[c] = (inflight_q[c] != 2'd0) && !slot_release_i[last_slot_q[c]];
     end
   end
 
@@ -225,7 +237,7 @@ module fme_job_dispatch
       s1_cfg_q         <= ctx_sched_cfg_i[pick_ctx];
       s1_first_q       <= ctx_sched_new_geometry_i[pick_ctx];
       s1_prev_failed_q <= last_failed_q[pick_ctx];
-      s1_dep_valid_q   <= (inflight_q[pick_ctx] != 2'd0);
+      s1_dep_valid_q   <= last_live[pick_ctx];
       s1_dep_slot_q    <= last_slot_q[pick_ctx];
     end
   end
@@ -250,6 +262,7 @@ module fme_job_dispatch
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
+      s2_prev_failed_q            <= s1_prev_failed_q;
       s2_out_addr_q               <= s1_desc_q.out_addr;
       s2_slot_cfg_q.ctx           <= CTX_W'(s1_ctx_q);
       s2_slot_cfg_q.poc           <= s1_desc_q.poc;
@@ -285,20 +298,34 @@ module fme_job_dispatch
       AXI_ADDR_W'({s2_slot_cfg_q.ctu_count, 9'b0});
   assign s2_dec_addr = s2_out_addr_q + s2_count_2048 +
       AXI_ADDR_W'({s2_slot_cfg_q.ctu_count, 10'b0});
-  assign pred_dec_addr = slot_cfg_i[s2_slot_cfg_q.dep_slot].dec_addr;
   assign pred_mfield_addr = slot_cfg_i[s2_slot_cfg_q.dep_slot].mfield_addr;
+
+  // decimated output of the context's previous picture, kept past its completion
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      last_dec_addr_q[s2_ctx_q] <= s2_dec_addr;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < REF_COUNT; r++) begin
+      s2_pred_dec_match[r] = s2_slot_cfg_q.ref_use[r] &&
+          (s2_slot_cfg_q.ref_dec_addr[r] == last_dec_addr_q[s2_ctx_q]);
+    end
+  end
 
   always_comb begin
     sched_slot_alloc_cfg_o = s2_slot_cfg_q;
     sched_slot_alloc_cfg_o.mfield_addr = s2_mfield_addr;
     sched_slot_alloc_cfg_o.dec_addr = s2_dec_addr;
-    for (int r = 0; r < REF_COUNT; r++) begin
-      sched_slot_alloc_cfg_o.dep_ref_dec[r] = s2_slot_cfg_q.dep_valid &&
-          s2_slot_cfg_q.ref_use[r] && (s2_slot_cfg_q.ref_dec_addr[r] == pred_dec_addr);
-    end
+    sched_slot_alloc_cfg_o.dep_ref_dec = s2_slot_cfg_q.dep_valid ? s2_pred_dec_match : '0;
     sched_slot_alloc_cfg_o.dep_colmv = s2_slot_cfg_q.dep_valid && s2_slot_cfg_q.colmv_use &&
         (s2_slot_cfg_q.colmv_addr == pred_mfield_addr);
   end
+
+  // A reference to the output of a previous picture that has already failed fails the new
+  // picture at once, whether or not that picture is still in flight.
+  assign sched_slot_pred_failed_o = s2_prev_failed_q && (|s2_pred_dec_match);
 
   assign sched_slot_alloc_o = s2_valid_q;
   assign sched_slot_alloc_slot_o = s2_slot_q;

@@ -11,6 +11,7 @@ module fme_job_slots
     input logic                 sched_slot_alloc_i,
     input logic  [  SLOT_W-1:0] sched_slot_alloc_slot_i,
     input slot_t                sched_slot_alloc_cfg_i,
+    input logic                 sched_slot_pred_failed_i,
     input logic  [CONTEXTS-1:0] sched_cpl_hold_i,
     input logic  [CONTEXTS-1:0] ctx_job_abort_pending_i,
 
@@ -49,6 +50,7 @@ module fme_job_slots
   logic        [       SLOT_COUNT-1:0][CTU_COUNT_W-1:0] good_count_q;
   logic        [       SLOT_COUNT-1:0]                  pic_started_q;
   logic        [       SLOT_COUNT-1:0]                  pred_pending_q;
+  logic        [       SLOT_COUNT-1:0]                  pred_failed_q;
   logic        [       SLOT_COUNT-1:0][    CYCLE_W-1:0] cycles_q;
 
   logic        [       SLOT_COUNT-1:0]                  alloc;
@@ -79,8 +81,8 @@ module fme_job_slots
           (win_job_err_valid && (win_job_err_slot == SLOT_W'(s)));
       write_error[s] = done[s] && rw_job_ctu_done_error;
       aborted[s] = abort_pending[cfg_q[s].ctx];
-      dependency[s] = cfg_q[s].dep_valid && pred_pending_q[s] &&
-          (cfg_q[s].dep_colmv || (|cfg_q[s].dep_ref_dec)) && state_q[cfg_q[s].dep_slot].failed;
+      dependency[s] = pred_failed_q[s] || (cfg_q[s].dep_valid && pred_pending_q[s] &&
+          (cfg_q[s].dep_colmv || (|cfg_q[s].dep_ref_dec)) && state_q[cfg_q[s].dep_slot].failed);
       mark[s] = live && !state_q[s].failed &&
           (read_error[s] || write_error[s] || aborted[s] || dependency[s]);
       mark_status[s] = read_error[s] ? STATUS_READ_ERROR :
@@ -98,6 +100,7 @@ module fme_job_slots
       good_count_q    <= '0;
       pic_started_q   <= '0;
       pred_pending_q  <= '0;
+      pred_failed_q   <= '0;
       cycles_q        <= '0;
     end else begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
@@ -112,6 +115,7 @@ module fme_job_slots
           good_count_q[s]       <= '0;
           pic_started_q[s]      <= 1'b0;
           pred_pending_q[s]     <= sched_slot_alloc_cfg_i.dep_valid;
+          pred_failed_q[s]      <= sched_slot_pred_failed_i;
           cycles_q[s]           <= '0;
         end else if (state_q[s].busy) begin
           cycles_q[s] <= cycles_q[s] + 1'b1;
