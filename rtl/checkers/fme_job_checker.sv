@@ -12,7 +12,10 @@ module fme_job_checker
     input logic    job_rd_beat_valid,
     input logic    job_rd_beat_last,
 
+    input slot_t       [SLOT_COUNT-1:0] job_slot_cfg,
     input slot_state_t [SLOT_COUNT-1:0] job_slot_state,
+    input logic        [SLOT_COUNT-1:0] slot_pic_started,
+    input logic        [SLOT_COUNT-1:0] unit_job_slot_reading,
     input logic                         job_sf_pic_valid,
     input logic                         job_sf_pic_ready,
     input logic        [    SLOT_W-1:0] job_sf_pic_slot,
@@ -38,7 +41,15 @@ module fme_job_checker
     input logic [fme_job_pkg::COMPLETION_COUNT_W-1:0] cpl_count
 );
 
+  // A slot that may post keeps waiting only while completions ahead of it drain and a
+  // dispatch of its context holds it, which takes a few cycles.
+  localparam int PostBound = 64;
+
   int checker_beats_due_q;
+  int checker_alloc_count_q;
+  int checker_alloc_order_q[SLOT_COUNT];
+  int checker_post_wait_q[SLOT_COUNT];
+  logic [SLOT_COUNT-1:0] checker_post_due;
   logic checker_second_beat_q;
   logic [SLOT_COUNT-1:0] checker_busy_q;
   logic [SLOT_COUNT-1:0][CTU_COUNT_W-1:0] checker_limit_q;
@@ -70,6 +81,43 @@ module fme_job_checker
       for (int s = 0; s < SLOT_COUNT; s++) begin
         checker_busy_q[s]  <= job_slot_state[s].busy;
         checker_limit_q[s] <= job_slot_state[s].ctu_limit;
+      end
+    end
+  end
+
+  // Dispatch order of the busy slots, and how long a slot has had nothing left to wait for
+  // but its turn in the completion queue: it has started, every CTU up to its limit is
+  // acknowledged, no read of it is outstanding and no older picture of its context is busy.
+  always_comb begin
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      logic older_busy;
+      older_busy = 1'b0;
+      for (int t = 0; t < SLOT_COUNT; t++) begin
+        if ((t != s) && job_slot_state[t].busy && (job_slot_cfg[t].ctx == job_slot_cfg[s].ctx) &&
+            (checker_alloc_order_q[t] < checker_alloc_order_q[s])) begin
+          older_busy = 1'b1;
+        end
+      end
+      checker_post_due[s] = job_slot_state[s].busy && !job_slot_state[s].ended &&
+          slot_pic_started[s] && (job_slot_state[s].ctus_acked == job_slot_state[s].ctu_limit) &&
+          !unit_job_slot_reading[s] && !older_busy;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checker_alloc_count_q <= 0;
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        checker_alloc_order_q[s] <= 0;
+        checker_post_wait_q[s]   <= 0;
+      end
+    end else begin
+      if (slot_alloc) begin
+        checker_alloc_count_q <= checker_alloc_count_q + 1;
+        checker_alloc_order_q[slot_alloc_slot] <= checker_alloc_count_q;
+      end
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        checker_post_wait_q[s] <= checker_post_due[s] ? checker_post_wait_q[s] + 1 : 0;
       end
     end
   end
@@ -122,6 +170,10 @@ module fme_job_checker
     assert property (job_slot_state[s].busy |->
                      job_slot_state[s].ctus_acked <= job_slot_state[s].ctu_limit)
     else $error("job: slot %0d acknowledged past its limit", s);
+
+    job_posts_when_due_a :
+    assert property (checker_post_wait_q[s] < PostBound)
+    else $error("job: slot %0d has waited %0d cycles to post its completion", s, PostBound);
 
     job_ended_one_cycle_a :
     assert property (job_slot_state[s].ended |=> !job_slot_state[s].busy)
