@@ -742,6 +742,96 @@ task automatic test_errors();
   axil_write(16'(hdr("FME_IRQ_STATUS")), 32'(hdr("FME_IRQ_MASK")));
 endtask
 
+// a chain behind a failed picture, on context 3 (head at 0 of 4)
+task automatic test_dependency_chain();
+  localparam longint unsigned RING3_BASE = 64'h03_4000_0000;
+  localparam longint unsigned OUT_F = 64'h06_0000_0000;
+  localparam longint unsigned OUT_G = 64'h06_1000_0000;
+  localparam longint unsigned OUT_H = 64'h06_2000_0000;
+  descriptor_t a;
+  descriptor_t b;
+  descriptor_t c;
+  descriptor_t e;
+  int first;
+  int slot_a;
+  int slot_b;
+  int status_dependency;
+  logic [31:0] value;
+
+  status_dependency = int'(hdr("FME_STATUS_DEPENDENCY"));
+  a = '{
+      ctx_index: 3,
+      epoch: 0,
+      qp: 20,
+      ref_supplied: 2'b01,
+      colmv_supplied: 1'b0,
+      poc: 600,
+      src: 64'h06_4000_0000,
+      ref_luma: '{64'h06_5000_0000, 0},
+      ref_dec: '{64'h06_6000_0000, 0},
+      colmv: 0,
+      out: OUT_F
+  };
+  b = a;
+  b.poc = 601;
+  b.ref_dec[0] = OUT_F + 3072 * 8;
+  b.out = OUT_G;
+  c = a;
+  c.poc = 602;
+  c.ref_dec[0] = OUT_G + 3072 * 8;
+  c.out = OUT_H;
+  store_descriptor(RING3_BASE, 0, a);
+  store_descriptor(RING3_BASE, 1, b);
+  store_descriptor(RING3_BASE, 2, c);
+
+  // The third picture waits for a slot of its context until the first one posts, and the
+  // second, which failed at once, posts in the next cycle. The third is then picked while
+  // its predecessor's slot is being released.
+  first = picture_cfg.size();
+  start_gate[first] = 3;
+  hold_picture[first] = 1'b1;
+  axil_write(ctx_reg(3, "FME_RING_TAIL"), 32'd3);
+  wait_pictures(first + 1);
+  slot_a = slot_queue[first];
+  repeat (40) @(negedge clk);
+  sf_job_err_valid = 1'b1;
+  sf_job_err_slot  = SLOT_W'(slot_a);
+  @(negedge clk);
+  sf_job_err_valid = 1'b0;
+  start_gate.delete(first);
+  wait_pictures(first + 2);
+  slot_b = slot_queue[first+1];
+  repeat (20) @(negedge clk);
+  check(job_slot_state[slot_b].failed && job_slot_state[slot_b].ctu_limit == 0,
+        "the picture reading the failed output starts nothing");
+
+  // the source fetch reports a picture with nothing to start as started at once
+  sf_job_pic_started_valid = 1'b1;
+  sf_job_pic_started_slot  = SLOT_W'(slot_b);
+  @(negedge clk);
+  sf_job_pic_started_valid = 1'b0;
+  check(picture_cfg.size() == first + 2, "third picture waits while two are in flight");
+  hold_picture[first] = 1'b0;
+  wait_completions(3);
+  expect_completion(3, int'(hdr("FME_STATUS_READ_ERROR")), 3, 600, "chain head");
+  expect_completion(3, status_dependency, 0, 601, "chain second");
+  expect_completion(3, status_dependency, 0, 602, "chain third, picked as the second posts");
+
+  // the predecessor posted long before this picture is read from the ring
+  e = a;
+  e.poc = 603;
+  e.ref_dec[0] = OUT_H + 3072 * 8;
+  e.out = OUT_G;
+  store_descriptor(RING3_BASE, 3, e);
+  repeat (200) @(negedge clk);
+  axil_write(ctx_reg(3, "FME_RING_TAIL"), 32'd0);
+  wait_completions(1);
+  expect_completion(3, status_dependency, 0, 603, "picture reading an output that failed earlier");
+  axil_read(ctx_reg(3, "FME_CTX_STATUS"), value);
+  check((value & 32'(hdr("FME_CTX_STATUS_COLMV_USABLE"))) == 0,
+        "co-located field not usable after the chain");
+endtask
+
 initial begin
   status_ok = int'(hdr("FME_STATUS_OK"));
   status_aborted = int'(hdr("FME_STATUS_ABORTED"));
@@ -772,6 +862,8 @@ initial begin
 
   $display("test: errors and dependencies");
   test_errors();
+  $display("test: dependency chain");
+  test_dependency_chain();
 
   check(copy_dispatch_reads > 0, "a dispatch read a bank while its copy ran");
   $display("%0d dispatch reads during a copy", copy_dispatch_reads);
