@@ -259,8 +259,9 @@ picture of the context has not ended with an error, an abort or short of its
 CTU count (it may still be in flight). The previous picture is the last one
 dispatched, so descriptors retired without running do not count. Luma samples
 are read as their low 10 bits. A picture that uses the field of a
-predecessor that later fails ends with DEPENDENCY. The same holds for a
-picture whose searched decimated reference is the predecessor's own output.
+predecessor that later fails ends with DEPENDENCY. A picture whose searched
+decimated reference is the predecessor's own output ends with DEPENDENCY when
+that predecessor fails, before or after the picture is dispatched.
 
 Memory layouts
 --------------

@@ -234,11 +234,19 @@ and no abort is pending, a slot is free, and it has no picture in flight or
 one whose last CTU has started. An eligible context whose epoch matches
 neither bank has its descriptor marked for retirement with EPOCH_ERROR. Slots
 held in s1 and s2 are not free, so a picture can be selected every cycle. The
-dependency test compares the new picture's decimated-reference and co-located
-addresses with the predecessor's output regions read from the slot table in
-s2. While a context has a picture in select, s1 or s2, its completions are
-held, so the predecessor named by the new slot is still in the table when the
-slot is written.
+dependency test compares the new picture's decimated-reference addresses
+with the decimated output of the context's previous picture, which dispatch
+keeps in 40 flops per context (``last_dec_addr_q``), and its co-located
+address with the predecessor's field region read from the slot table in s2.
+While a context has a picture in select, s1 or s2, its completions are held,
+so the predecessor named by the new slot is still in the table when the slot
+is written. The
+predecessor is named only while its completion is still to come. A
+predecessor granted its completion in the cycle before the select is not
+named, because its successor would wait for that grant forever. When the
+previous picture has failed and the new picture searches its decimated output,
+the slot is marked DEPENDENCY in the cycle after it is written, whether or not
+the previous picture is still in flight.
 
 Banks and the per-QP table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
