@@ -39,10 +39,10 @@ STEP_LIMIT        ?= 900
 PERF_LIMIT        ?= 3600
 RELEASE_LIMIT     ?= 10800
 # coarse search misses its minimum with range_y above 32, with range_x below 16, and on the small
-# build at the last row, and a picture behind a DEPENDENCY predecessor never completes
+# build at the last row
 KNOWN_ISSUES      ?= large-coarse_range_y36 small-coarse_range_y36 small-coarse_bottom_row \
-                     large-coarse_narrow_x small-coarse_narrow_x large-dependency_chain small-dependency_chain \
-                     large-random-4 large-random-6 large-random-12 large-random-19 small-random-14 small-random-16
+                     large-coarse_narrow_x small-coarse_narrow_x \
+                     large-random-4 large-random-6 large-random-12 large-random-19 small-random-16
 
 BUILDS         ?= large small
 RTL_LIST_large ?= rtl/fme_large.f
