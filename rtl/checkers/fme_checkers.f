@@ -23,3 +23,7 @@ rtl/checkers/fme_job_binds.sv
 rtl/checkers/fme_motion_binds.sv
 rtl/checkers/fme_formal_twins.sv
 rtl/checkers/fme_cover_points.sv
+rtl/checkers/fme_record_writer_twin.sv
+rtl/checkers/fme_job_twin.sv
+rtl/checkers/fme_job_context_twin.sv
+rtl/checkers/fme_window_full_ring_twin.sv

@@ -20,7 +20,7 @@ DATAPATH_RTL := rtl/fme_pkg.sv rtl/common/fme_fifo.sv rtl/common/fme_skid.sv rtl
                 rtl/axi/fme_axi_manager.sv rtl/source/fme_decimator.sv rtl/source/fme_source_fetch.sv \
                 rtl/writer/fme_record_writer.sv
 DATAPATH_CHECKERS := rtl/checkers/fme_axi_manager_checker.sv rtl/checkers/fme_source_fetch_checker.sv \
-                     rtl/checkers/fme_record_writer_checker.sv
+                     rtl/checkers/fme_record_writer_checker.sv rtl/checkers/fme_record_writer_twin.sv
 DATAPATH_TOPS := fme_axi_manager fme_source_fetch fme_record_writer
 
 .PHONY: test lint $(addprefix test-,$(DATAPATH_TESTS)) $(addprefix lint-,$(DATAPATH_TOPS))

@@ -13,4 +13,5 @@ rtl/checkers/fme_axi_manager_checker.sv
 rtl/checkers/fme_source_fetch_checker.sv
 rtl/checkers/fme_record_writer_checker.sv
 rtl/checkers/fme_datapath_binds.sv
+rtl/checkers/fme_record_writer_twin.sv
 dv/unit/datapath/fme_tb_axi_memory.sv

@@ -1,0 +1,81 @@
+`ifndef SYNTHESIS
+module fme_window_full_ring_twin
+  import fme_pkg::*;
+  import fme_window_pkg::*;
+#(
+    parameter int READ_RUN = 22
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  ring_push_valid,
+    input logic                  ring_push_room,
+    input logic [FULL_BANKS-1:0] ring_rd_en,
+    input logic                  ring_drain
+);
+
+  localparam int WaitLimit = READ_RUN + 2;
+
+  int twin_pending_q;
+  int twin_run_q;
+  int twin_wait_q;
+  int twin_wait_run_q;
+
+  // beats held, consecutive read cycles, and the longest run met while the beats wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_pending_q  <= 0;
+      twin_run_q      <= 0;
+      twin_wait_q     <= 0;
+      twin_wait_run_q <= 0;
+    end else begin
+      twin_pending_q <= twin_pending_q + int'(ring_push_valid) - int'(ring_drain);
+      twin_run_q <= (ring_rd_en != '0) ? twin_run_q + 1 : 0;
+      if (twin_pending_q != 0 && !ring_drain) begin
+        twin_wait_q     <= twin_wait_q + 1;
+        twin_wait_run_q <= (twin_run_q + 1 > twin_wait_run_q) ? twin_run_q + 1 : twin_wait_run_q;
+      end else begin
+        twin_wait_q     <= 0;
+        twin_wait_run_q <= 0;
+      end
+    end
+  end
+
+  // The lint tool takes the reset in disable iff for a synchronous use of an asynchronous
+  // reset. The warning is waived here because checkers are never synthesized.
+  // verilator lint_off SYNCASYNCNET
+
+  default clocking twin_clock @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); ring_twin_room_a :
+  assert property (ring_push_valid |-> ring_push_room)
+  else $error("ring twin: push into a full write buffer");
+
+  ring_twin_drain_a :
+  assert property (ring_drain |-> twin_pending_q > 0)
+  else $error("ring twin: drain with no beat held");
+
+  // A reader that keeps the banks busy for longer runs can hold the fill back without
+  // bound, so the limit applies only to waits in which every run was short.
+  ring_twin_progress_a :
+  assert property (twin_wait_q <= WaitLimit || twin_wait_run_q > READ_RUN)
+  else
+    $error(
+        "ring twin: beats waited %0d cycles behind reads of at most %0d cycles",
+        twin_wait_q,
+        twin_wait_run_q
+    );
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind fme_window_full_ring fme_window_full_ring_twin u_fme_window_full_ring_twin (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ring_push_valid(ring_push_valid),
+    .ring_push_room (ring_push_room),
+    .ring_rd_en     (ring_rd_en),
+    .ring_drain     (ring_drain)
+);
+`endif
