@@ -1,0 +1,400 @@
+module fme_job_context_props
+  import fme_pkg::*;
+  import fme_job_pkg::*;
+#(
+    parameter int MAX_WIDTH     = 128,
+    parameter int MAX_HEIGHT    = 128,
+    parameter bit CHECK_EPOCHS  = 1'b1,
+    parameter bit CHECK_BINDING = 1'b1,
+    parameter bit NARROW_FIELDS = 1'b1
+) (
+    input logic clk,
+
+    // register access
+    input logic                    reg_ctx_req_valid_i,
+    input logic                    reg_ctx_req_write_i,
+    input logic [CTX_OFFSET_W-1:0] reg_ctx_req_offset_i,
+    input logic [  REG_DATA_W-1:0] reg_ctx_req_wdata_i,
+    input logic [  REG_STRB_W-1:0] reg_ctx_req_wstrb_i,
+
+    // ring fetch
+    input logic                  fetch_ctx_grant_i,
+    input logic                  fetch_ctx_beat_valid_i,
+    input logic [AXI_DATA_W-1:0] fetch_ctx_beat_data_i,
+    input logic                  fetch_ctx_beat_err_i,
+
+    // dispatch and retirement
+    input logic       sched_ctx_check_i,
+    input logic       sched_ctx_fire_i,
+    input logic [1:0] sched_ctx_inflight_i,
+    input logic       sched_ctx_colmv_usable_i,
+    input logic       cpl_ctx_retire_ready_i,
+
+    // the epoch followed
+    input logic [EPOCH_W-1:0] track_epoch_i
+);
+
+  localparam int CommitW = EPOCH_W + 1;
+
+  logic                       rst_n;
+  logic                       ctx_reg_req_ready_o;
+  logic                       ctx_reg_rsp_valid_o;
+  logic      [REG_DATA_W-1:0] ctx_reg_rsp_rdata_o;
+  logic                       ctx_fetch_need_o;
+  axi_addr_t                  ctx_fetch_addr_o;
+  logic                       ctx_sched_ready_o;
+  logic                       ctx_sched_epoch_ok_o;
+  desc_t                      ctx_sched_desc_o;
+  cfg_t                       ctx_sched_cfg_o;
+  logic                       ctx_sched_new_geometry_o;
+  qp_row_t                    ctx_sched_qp_row_o;
+  logic                       ctx_cpl_retire_valid_o;
+  status_e                    ctx_cpl_retire_status_o;
+  logic      [     POC_W-1:0] ctx_cpl_retire_poc_o;
+  logic                       ctx_job_abort_pending_o;
+  logic                       ctx_job_abort_done_o;
+  logic                       ctx_job_commit_reject_o;
+
+  // fetch model
+  logic                       beat_second_q;
+  logic                       read_open_q;
+
+  // register model
+  logic                       req_fire;
+  logic                       write_fire;
+  logic      [REG_DATA_W-1:0] size_word;
+  logic      [REG_DATA_W-1:0] search_word;
+  logic      [REG_DATA_W-1:0] temporal_word;
+  cfg_t                       edit_q;
+  logic                       commit_valid;
+  logic                       abort_write;
+
+  // epoch model
+  logic      [   CommitW-1:0] commits_q;
+  logic      [   EPOCH_W-1:0] next_epoch_q;
+  logic                       staged_valid_q;
+  logic      [   EPOCH_W-1:0] staged_epoch_q;
+  logic                       active_valid_q;
+  logic      [   EPOCH_W-1:0] active_epoch_q;
+  logic      [   EPOCH_W-1:0] track_epoch_q;
+  logic                       tracked_valid_q;
+  cfg_t                       tracked_cfg_q;
+  logic      [   EPOCH_W-1:0] beat_epoch_q;
+  logic                       match_active;
+  logic                       match_staged;
+
+  // descriptor model
+  logic                       desc_held_q;
+  logic                       beat_seen_q;
+  logic                       desc_refused_q;
+  logic                       desc_in_abort_q;
+  logic                       abort_pending_q;
+  logic                       retire_fire;
+
+  // reset in the first cycle only
+  logic                       reset_done_q = 1'b0;
+
+  always @(posedge clk) begin
+    reset_done_q <= 1'b1;
+  end
+
+  assign rst_n = reset_done_q;
+
+  fme_job_context #(
+      .CONTEXT_INDEX(0),
+      .MAX_WIDTH    (MAX_WIDTH),
+      .MAX_HEIGHT   (MAX_HEIGHT)
+  ) u_context (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .reg_ctx_req_valid_i     (reg_ctx_req_valid_i),
+      .reg_ctx_req_write_i     (reg_ctx_req_write_i),
+      .reg_ctx_req_offset_i    (reg_ctx_req_offset_i),
+      .reg_ctx_req_wdata_i     (reg_ctx_req_wdata_i),
+      .reg_ctx_req_wstrb_i     (reg_ctx_req_wstrb_i),
+      .ctx_reg_req_ready_o     (ctx_reg_req_ready_o),
+      .ctx_reg_rsp_valid_o     (ctx_reg_rsp_valid_o),
+      .ctx_reg_rsp_rdata_o     (ctx_reg_rsp_rdata_o),
+      .ctx_fetch_need_o        (ctx_fetch_need_o),
+      .ctx_fetch_addr_o        (ctx_fetch_addr_o),
+      .fetch_ctx_grant_i       (fetch_ctx_grant_i),
+      .fetch_ctx_beat_valid_i  (fetch_ctx_beat_valid_i),
+      .fetch_ctx_beat_second_i (beat_second_q),
+      .fetch_ctx_beat_data_i   (fetch_ctx_beat_data_i),
+      .fetch_ctx_beat_err_i    (fetch_ctx_beat_err_i),
+      .ctx_sched_ready_o       (ctx_sched_ready_o),
+      .ctx_sched_epoch_ok_o    (ctx_sched_epoch_ok_o),
+      .ctx_sched_desc_o        (ctx_sched_desc_o),
+      .ctx_sched_cfg_o         (ctx_sched_cfg_o),
+      .ctx_sched_new_geometry_o(ctx_sched_new_geometry_o),
+      .sched_ctx_check_i       (sched_ctx_check_i),
+      .sched_ctx_fire_i        (sched_ctx_fire_i),
+      .ctx_sched_qp_row_o      (ctx_sched_qp_row_o),
+      .sched_ctx_inflight_i    (sched_ctx_inflight_i),
+      .sched_ctx_colmv_usable_i(sched_ctx_colmv_usable_i),
+      .ctx_cpl_retire_valid_o  (ctx_cpl_retire_valid_o),
+      .ctx_cpl_retire_status_o (ctx_cpl_retire_status_o),
+      .ctx_cpl_retire_poc_o    (ctx_cpl_retire_poc_o),
+      .cpl_ctx_retire_ready_i  (cpl_ctx_retire_ready_i),
+      .ctx_job_abort_pending_o (ctx_job_abort_pending_o),
+      .ctx_job_abort_done_o    (ctx_job_abort_done_o),
+      .ctx_job_commit_reject_o (ctx_job_commit_reject_o)
+  );
+
+  // fetch unit and dispatch as the context sees them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_second_q <= 1'b0;
+      read_open_q   <= 1'b0;
+    end else begin
+      if (fetch_ctx_beat_valid_i) begin
+        beat_second_q <= !beat_second_q;
+      end
+      if (fetch_ctx_grant_i) begin
+        read_open_q <= 1'b1;
+      end else if (fetch_ctx_beat_valid_i && beat_second_q) begin
+        read_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      assume (!reg_ctx_req_valid_i);
+      assume (!fetch_ctx_grant_i && !fetch_ctx_beat_valid_i);
+      assume (!sched_ctx_check_i && !sched_ctx_fire_i);
+    end else begin
+      if (fetch_ctx_grant_i) begin
+        assume (ctx_fetch_need_o);
+      end
+      if (fetch_ctx_beat_valid_i) begin
+        assume (read_open_q && !fetch_ctx_grant_i);
+      end
+      if (sched_ctx_check_i) begin
+        assume (ctx_sched_ready_o);
+      end
+      if (sched_ctx_fire_i) begin
+        assume (sched_ctx_check_i && ctx_sched_epoch_ok_o);
+      end
+      if (sched_ctx_inflight_i != '0) begin
+        assume (sched_ctx_inflight_i != 2'd3);
+      end
+      // a few bits of every field vary, enough for valid and invalid commits
+      if (reg_ctx_req_valid_i && reg_ctx_req_write_i && NARROW_FIELDS) begin
+        if (reg_ctx_req_offset_i == CTX_CFG_SIZE) begin
+          assume ((reg_ctx_req_wdata_i & 32'h0f07_0f07) == '0);
+        end
+        if (reg_ctx_req_offset_i == CTX_CFG_SEARCH) begin
+          assume ((reg_ctx_req_wdata_i & 32'h0073_0073) == '0);
+        end
+        if (reg_ctx_req_offset_i == CTX_CFG_TEMPORAL) begin
+          assume ((reg_ctx_req_wdata_i & 32'h0000_fefe) == '0);
+        end
+      end
+      // epochs are distinct while fewer than 256 commits have been made
+      if (commits_q == CommitW'(1 << EPOCH_W) - 1'b1) begin
+        assume (!(write_fire && reg_ctx_req_offset_i == CTX_COMMIT));
+      end
+    end
+  end
+
+  // edit fields, merged by byte strobes
+  function automatic logic [REG_DATA_W-1:0] merge(input logic [REG_DATA_W-1:0] old_value);
+    logic [REG_DATA_W-1:0] merged;
+    for (int b = 0; b < REG_STRB_W; b++) begin
+      merged[8*b+:8] = reg_ctx_req_wstrb_i[b] ? reg_ctx_req_wdata_i[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  assign req_fire = reg_ctx_req_valid_i && ctx_reg_req_ready_o;
+  assign write_fire = req_fire && reg_ctx_req_write_i;
+  assign size_word = merge({4'b0, edit_q.height, 4'b0, edit_q.width});
+  assign search_word = merge({6'b0, edit_q.refs, 1'b0, edit_q.range_y, 8'b0, edit_q.range_x});
+  assign temporal_word = merge({16'b0, edit_q.temporal_thr_v, edit_q.temporal_thr_h});
+  assign commit_valid = write_fire && (reg_ctx_req_offset_i == CTX_COMMIT) &&
+      !ctx_job_commit_reject_o;
+  assign abort_write = write_fire && (reg_ctx_req_offset_i == CTX_ABORT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      edit_q <= '0;
+    end else if (write_fire) begin
+      unique case (reg_ctx_req_offset_i)
+        CTX_CFG_SIZE: begin
+          edit_q.width  <= size_word[PIC_DIM_W-1:0];
+          edit_q.height <= size_word[16+:PIC_DIM_W];
+        end
+        CTX_CFG_SEARCH: begin
+          edit_q.range_x <= search_word[RANGE_X_W-1:0];
+          edit_q.range_y <= search_word[16+:RANGE_Y_W];
+          edit_q.refs    <= search_word[24+:REFS_W];
+        end
+        CTX_CFG_TEMPORAL: begin
+          edit_q.temporal_thr_h <= temporal_word[TEMPORAL_THR_W-1:0];
+          edit_q.temporal_thr_v <= temporal_word[8+:TEMPORAL_THR_W];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Epochs as the specification gives them. A commit in the cycle of a dispatch is not
+  // seen by that dispatch, and it wins the staged role.
+  assign match_active = active_valid_q && (beat_epoch_q == active_epoch_q);
+  assign match_staged = staged_valid_q && (beat_epoch_q == staged_epoch_q);
+
+  // the followed epoch is chosen in the reset cycle and kept
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      track_epoch_q <= track_epoch_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commits_q       <= '0;
+      next_epoch_q    <= '0;
+      staged_valid_q  <= 1'b0;
+      staged_epoch_q  <= '0;
+      active_valid_q  <= 1'b0;
+      active_epoch_q  <= '0;
+      tracked_valid_q <= 1'b0;
+    end else begin
+      if (sched_ctx_fire_i && !match_active && match_staged) begin
+        active_valid_q <= 1'b1;
+        active_epoch_q <= staged_epoch_q;
+        staged_valid_q <= 1'b0;
+      end
+      if (commit_valid) begin
+        commits_q      <= commits_q + 1'b1;
+        next_epoch_q   <= next_epoch_q + 1'b1;
+        staged_valid_q <= 1'b1;
+        staged_epoch_q <= next_epoch_q;
+        if (next_epoch_q == track_epoch_q) begin
+          tracked_valid_q <= 1'b1;
+          tracked_cfg_q   <= edit_q;
+        end
+      end
+    end
+  end
+
+  // descriptors, each read once and then run or retired once
+  assign retire_fire = ctx_cpl_retire_valid_o && cpl_ctx_retire_ready_i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_held_q     <= 1'b0;
+      beat_seen_q     <= 1'b0;
+      desc_refused_q  <= 1'b0;
+      desc_in_abort_q <= 1'b0;
+      abort_pending_q <= 1'b0;
+    end else begin
+      if (fetch_ctx_beat_valid_i && !beat_second_q) begin
+        beat_epoch_q <= fetch_ctx_beat_data_i[8+:EPOCH_W];
+        beat_seen_q  <= 1'b1;
+      end
+      if (fetch_ctx_beat_valid_i && beat_second_q) begin
+        desc_held_q     <= 1'b1;
+        desc_refused_q  <= 1'b0;
+        desc_in_abort_q <= abort_pending_q;
+      end
+      if (sched_ctx_check_i && !ctx_sched_epoch_ok_o) begin
+        desc_refused_q <= 1'b1;
+      end
+      if (sched_ctx_fire_i || retire_fire) begin
+        desc_held_q <= 1'b0;
+      end
+      if (abort_write && !abort_pending_q) begin
+        abort_pending_q <= 1'b1;
+      end else if (ctx_job_abort_done_o) begin
+        abort_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // the epoch check follows the specification
+      if (desc_held_q && CHECK_EPOCHS) begin
+        assert (ctx_sched_desc_o.epoch == beat_epoch_q);
+        assert (ctx_sched_epoch_ok_o == (match_active || match_staged));
+      end
+
+      // a picture runs under the configuration committed with its descriptor's epoch
+      // Lemmas for the induction, on the context's bank roles. They name its registers,
+      // so they change with it.
+      if (CHECK_BINDING) begin
+        assert (u_context.next_epoch_q == next_epoch_q);
+        assert (u_context.staged_valid_q == staged_valid_q);
+        assert (u_context.active_valid_q == active_valid_q);
+        assert (!staged_valid_q || u_context.staged_epoch_q == staged_epoch_q);
+        assert (!active_valid_q || u_context.active_epoch_q == active_epoch_q);
+        assert (u_context.edit_bank_q != u_context.staged_bank_q);
+        assert (u_context.edit_bank_q != u_context.active_bank_q);
+        assert (u_context.staged_bank_q != u_context.active_bank_q);
+        assert (u_context.edit_bank_q < BANK_W'(BANK_COUNT));
+        assert (u_context.staged_bank_q < BANK_W'(BANK_COUNT));
+        assert (u_context.active_bank_q < BANK_W'(BANK_COUNT));
+        assert (u_context.cfg_bank_q[u_context.edit_bank_q] == edit_q);
+        assert (tracked_valid_q == (commits_q > CommitW'(track_epoch_q)));
+        assert (commits_q[EPOCH_W-1:0] == next_epoch_q && !commits_q[EPOCH_W]);
+        if (staged_valid_q) begin
+          assert (staged_epoch_q + 1'b1 == next_epoch_q && commits_q != '0);
+        end
+        if (active_valid_q) begin
+          assert (CommitW'(active_epoch_q) < commits_q);
+          assert (!staged_valid_q || active_epoch_q != staged_epoch_q);
+        end
+        if (staged_valid_q && staged_epoch_q == track_epoch_q) begin
+          assert (tracked_valid_q);
+          assert (u_context.cfg_bank_q[u_context.staged_bank_q] == tracked_cfg_q);
+        end
+        if (active_valid_q && active_epoch_q == track_epoch_q) begin
+          assert (tracked_valid_q);
+          assert (u_context.cfg_bank_q[u_context.active_bank_q] == tracked_cfg_q);
+        end
+        if (beat_seen_q) begin
+          assert (u_context.desc_q.epoch == beat_epoch_q);
+        end
+        assert (u_context.desc_valid_q == desc_held_q);
+        if (desc_held_q || beat_second_q) begin
+          assert (beat_seen_q);
+        end
+      end
+
+      if (sched_ctx_fire_i && ctx_sched_desc_o.epoch == track_epoch_q && CHECK_BINDING) begin
+        assert (tracked_valid_q);
+        assert (ctx_sched_cfg_o == tracked_cfg_q);
+      end
+
+      if (CHECK_EPOCHS) begin
+        // a descriptor refused for its epoch never runs and retires as an epoch error
+        if (desc_refused_q) begin
+          assert (!ctx_sched_ready_o);
+        end
+        if (retire_fire && desc_refused_q && !abort_pending_q) begin
+          assert (ctx_cpl_retire_status_o == STATUS_EPOCH_ERROR);
+        end
+
+        // each descriptor leaves once, and none runs while an abort is pending
+        if (sched_ctx_fire_i || retire_fire) begin
+          assert (desc_held_q);
+        end
+        if (ctx_sched_ready_o) begin
+          assert (!abort_pending_q);
+        end
+        assert (ctx_job_abort_pending_o == abort_pending_q);
+        if (retire_fire && (abort_pending_q || desc_in_abort_q)) begin
+          assert (ctx_cpl_retire_status_o == STATUS_ABORTED);
+        end
+
+        // abort done only once every descriptor read has left and no read is open
+        if (ctx_job_abort_done_o) begin
+          assert (!desc_held_q && !read_open_q && sched_ctx_inflight_i == '0);
+        end
+      end
+    end
+  end
+
+endmodule
