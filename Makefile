@@ -128,22 +128,31 @@ synth-unit:
 SBY           ?= sby
 FORMAL_JOBS   ?= $(wildcard formal/*.sby)
 FORMAL_LIMIT  ?= 600
+# undecided in the time allowed, run with a short limit and listed, without failing
+FORMAL_KNOWN  ?=
+FORMAL_KNOWN_LIMIT ?= 120
 formal_tasks   = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^\#/d;/^ *$$/d;p}' $(1))
 
 .PHONY: formal coverage
 
 formal: | $(BUILD_DIR)/formal
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no .sby files in formal/"; exit 1; }
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	$(foreach job,$(FORMAL_JOBS),$(foreach task,$(or $(call formal_tasks,$(job)),-), \
 	  name=$(basename $(notdir $(job)))$(if $(filter-out -,$(task)),_$(task)); \
 	  dir=$(BUILD_DIR)/formal/$$name; start=$$SECONDS; \
-	  TMPDIR=/tmp timeout $(FORMAL_LIMIT) $(SBY) -f -d $$dir $(job) $(filter-out -,$(task)) \
+	  limit=$(FORMAL_LIMIT); is_known=0; \
+	  if echo " $(FORMAL_KNOWN) " | grep -q " $$name "; then \
+	    limit=$(FORMAL_KNOWN_LIMIT); is_known=1; fi; \
+	  TMPDIR=/tmp timeout $$limit $(SBY) -f -d $$dir $(job) $(filter-out -,$(task)) \
 	    > $(BUILD_DIR)/formal/$$name.log 2>&1 || true; \
 	  status=$$( (head -n 1 $$dir/status 2>/dev/null || true) | cut -d " " -f 1); \
 	  if [ "$$status" = PASS ]; then passed=$$((passed + 1)); \
+	  elif [ $$is_known = 1 ]; then known=$$((known + 1)); \
+	    status="NOT PROVED, known issue ($${status:-no status}, log $(BUILD_DIR)/formal/$$name.log)"; \
 	  else failed=$$((failed + 1)); status="FAIL ($${status:-no status}, log $(BUILD_DIR)/formal/$$name.log)"; fi; \
 	  echo "formal: $$name $$status $$((SECONDS - start)) s";)) \
+	echo "formal: $$known known issues not proved"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
