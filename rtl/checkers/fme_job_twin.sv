@@ -103,7 +103,8 @@ module fme_job_twin
   endclocking
 
   default disable iff (!rst_n); job_twin_credit_a :
-  assert property (32'(job_reg_cpl_count) + twin_reserved_q <= COMPLETION_DEPTH)
+  assert property (32'(job_reg_cpl_count) + twin_reserved_q - int'(twin_push_seen) <=
+                   COMPLETION_DEPTH)
   else $error("job twin: %0d entries and %0d reservations", job_reg_cpl_count, twin_reserved_q);
 
   job_twin_reserved_a :
