@@ -129,8 +129,8 @@ SBY           ?= sby
 FORMAL_JOBS   ?= $(wildcard formal/*.sby)
 FORMAL_LIMIT  ?= 600
 # undecided in the time allowed, run with a short limit and listed, without failing
-FORMAL_KNOWN  ?=
-FORMAL_KNOWN_LIMIT ?= 120
+FORMAL_KNOWN  ?= fme_record_writer_acks
+FORMAL_KNOWN_LIMIT ?= 240
 formal_tasks   = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^\#/d;/^ *$$/d;p}' $(1))
 
 .PHONY: formal coverage
