@@ -1,0 +1,228 @@
+Formal proofs
+=============
+
+The proofs in ``formal/`` are SymbiYosys jobs. Each job instantiates one unit
+in a property module (``formal/*_props.sv``) that drives the unit's inputs
+freely, constrains them only where the unit's neighbours are bound by the
+interface specification, and checks the unit's outputs with immediate
+assertions. ``make formal`` runs every task of every job with a limit of 600 s
+and passes only on PASS. Tasks listed in ``FORMAL_KNOWN`` run with a limit of
+240 s, are reported as not proved and do not fail the target.
+
+Every proof is unbounded. Two methods are used. ABC's property-directed
+reachability (``abc pdr``, after ``scorr`` where the engine line says so)
+finds its own invariant. k-induction (``smtbmc yices`` with a depth) needs the
+property set to be inductive, so those jobs add lemmas: assertions that relate
+the property module's counters to the unit's registers, reached by
+hierarchical names. The lemmas are proved with the rest, but they name
+registers inside the unit, so a change to those registers needs the lemmas
+changed with it. Reset is applied in the first cycle only, so the proofs start
+from reset and never from a reset in mid-run.
+
+Ordering and loss are proved with tracked items. A free input picks one item
+(a burst, a beat, a CTU or a descriptor) as it enters the unit, the property
+module counts the items still ahead of it, and the assertions require that
+the item leaves exactly when that count reaches zero and carries its own
+fields. Because the pick is free, the assertions hold for every item.
+
+Each proved property also runs in simulation as concurrent SVA in a twin
+checker, bound to the unit by the twin's own file in ``rtl/checkers/``. The
+twins keep full reference queues instead of one tracked item.
+
+Jobs
+----
+
+=========================  ========  ==============================================
+job                        tasks     properties
+=========================  ========  ==============================================
+``fme_fifo``               depth3,   occupancy, flags, order of every word
+                           depth4
+``fme_skid``               (one)     occupancy, registered ready, order
+``fme_axi_manager``        reads,    read limit, R routing by ID, W bursts in AW
+                           routing,  order with their lengths
+                           writes
+``fme_window_full_ring``   runs,     fill writes of the full-resolution ring
+                           rows      drain within a bound
+``fme_job_context``        epochs,   epoch check, refused descriptors, abort,
+                           binding   configuration bound with the epoch
+``fme_job``                (one)     completion queue and credits, slot table
+``fme_record_writer``      bursts,   bursts, beats, acknowledgements and notify
+                           beats,    beats in order
+                           acks,
+                           notify
+=========================  ========  ==============================================
+
+Results
+-------
+
+The times were measured with ``make formal``, one task at a time on one core.
+
+=============================  ==================  ========  ==========
+task                           method              time (s)  result
+=============================  ==================  ========  ==========
+``fme_axi_manager_reads``      pdr                 7         PASS
+``fme_axi_manager_routing``    pdr                 3         PASS
+``fme_axi_manager_writes``     pdr                 132       PASS
+``fme_fifo_depth3``            pdr                 1         PASS
+``fme_fifo_depth4``            pdr                 3         PASS
+``fme_skid``                   pdr                 1         PASS
+``fme_window_full_ring_runs``  pdr                 33        PASS
+``fme_window_full_ring_rows``  pdr                 19        PASS
+``fme_job_context_epochs``     scorr, then pdr     9         PASS
+``fme_job_context_binding``    k-induction, k = 3  12        PASS
+``fme_job``                    k-induction, k = 8  9         PASS
+``fme_record_writer_bursts``   k-induction, k = 3  6         PASS
+``fme_record_writer_beats``    k-induction, k = 3  3         PASS
+``fme_record_writer_notify``   k-induction, k = 4  19        PASS
+``fme_record_writer_acks``     k-induction, k = 4  135       not proved
+=============================  ==================  ========  ==========
+
+``make formal`` ends with 14 passed, 0 failed and one known issue. The run
+shared the machine with other jobs, so the times are a guide only.
+
+Record writer
+-------------
+
+A generator in the property module produces the beat stream of the interface
+specification: per CTU 16 motion-field beats, 16 decimated-tile beats, the
+header and one beat a leaf, with ``last`` on the final record beat. Slot, CTU
+index and leaf count are free. The slot table is a free constant chosen in
+the reset cycle, with 512-byte aligned regions. A write response may arrive
+for any slot that has a burst whose last beat was taken at the input and
+that is not yet answered. This allows responses before the burst's address or
+data have left, which no memory does, so the proofs cover more than the real
+traffic.
+
+======  ==============================================================
+task    assertions
+======  ==============================================================
+bursts  every burst gives exactly one AW, in input order, with the slot
+        as ID, its own length, and the address of its region, CTU and
+        position
+beats   every beat gives exactly one W beat, in input order, with its
+        data and ``last`` on the final beat of its burst
+acks    every CTU is acknowledged once, in input order, with its slot,
+        after the responses of all its bursts and with their merged
+        error
+notify  notify beats leave in CTU order, only for CTUs acknowledged
+        without an error, with the slot's context and POC and the CTU's
+        index
+======  ==============================================================
+
+Two abstractions keep these proofs small, and both only add behaviour. The
+input skid is replaced by a pass-through (``formal/fme_skid_pass.sv``), so
+the unit behind it sees any stream the proved skid can deliver. The ready of
+the queues that carry none of a task's items is cut to a free value (the
+burst and notify queues for bursts and beats, the AW and W queues for acks
+and notify). The notify task also cuts the retirement of the burst queue, so
+CTUs are acknowledged in any cycle the queue's head allows. The acks task
+proves what the notify task assumes of the acknowledgements.
+Sizes: two of the four slots carry CTUs, CTU indices are below 4, records
+have at most 20 leaves, and data, POC and region bases are compared in the
+low bits that the generator varies.
+
+Job unit
+--------
+
+``fme_job_context`` is proved on its own ports, with the fetch unit and the
+dispatch as its environment: a grant only when the context needs a
+descriptor, two beats per grant, a check only while the context is ready, and
+a fire only on a check whose epoch matched. A shadow of the specification
+follows the register writes (with their byte strobes), the commits that were
+not rejected, the staged and active epochs and the binding at dispatch. The
+epochs task asserts that the descriptor's epoch is checked exactly as the
+specification gives, that a descriptor refused for its epoch is never offered
+again and retires with EPOCH_ERROR (ABORTED while an abort is pending), that
+every descriptor leaves once, that none runs while an abort is pending, that
+every descriptor read during an abort retires as ABORTED, and that abort done
+comes only with no descriptor held, no read open and no picture in flight.
+The binding task follows one epoch, chosen freely, and asserts that a picture
+with that epoch runs under the configuration committed with it. Both hold for
+at most 256 commits, because 8-bit epochs repeat after that (see the limits
+below). Both tasks leave every configuration field and byte strobe free.
+
+``fme_job`` is proved with one context, pictures of at most 2x2 CTUs
+(maximum size 128x128) and the pipeline's inputs free. The memory returns two
+beats for each accepted read. Reservations are counted from the request
+edges, and entries from the queue count and the pops alone. The assertions
+are that the entries in the queue and the reservations not yet posted never
+exceed the 32 entries of the queue, that no entry is posted without a
+reservation, that abort done comes only when every reservation is posted, and
+that a running slot keeps its epoch and configuration. The lemmas place every
+reservation in the unit: a read in flight, a descriptor waiting for dispatch,
+a picture between selection and its slot, or a slot whose entry is not yet
+pushed. Entry order by POC is checked by the job twin in simulation and is
+not proved.
+
+Window cache
+------------
+
+The full-resolution ring's write buffer drains its head word into its bank in
+any cycle that bank is not read, and reads never stall. The proof drives the
+ring's push and read ports freely and asserts that a held beat waits at most
+``WAIT_LIMIT`` cycles for a drain.
+
+======  ================================================  ==========
+task    reads                                             wait limit
+======  ================================================  ==========
+runs    any banks, at most 22 read cycles in a row        24
+rows    as runs, at most six neighbouring banks a read,   5
+        each read of a run one row below the last
+======  ================================================  ==========
+
+The refinement loads a patch as one run of 22 rows at one column with an idle
+cycle before the next run, so the runs task covers every pattern of the
+motion search, including a run clamped to the picture's top or bottom row,
+which repeats one row at one column. The rows task covers a run inside the
+picture, where the banks turn by two each row. Both limits are tight (one
+cycle less fails). A reader with no idle cycle, reading one row at one column
+for ever, holds the fill back without bound. The motion search never does
+this, and the interface specification does not rule it out.
+
+Twins
+-----
+
+==============================  ==========================  ====================
+checker                         bound to                    testbenches
+==============================  ==========================  ====================
+``fme_fifo_twin``               ``fme_fifo``                top level, regs
+``fme_skid_twin``               ``fme_skid``                top level, regs
+``fme_axi_manager_twin``        ``fme_axi_manager``         top level, regs
+``fme_record_writer_twin``      ``fme_record_writer``       datapath, top level
+``fme_job_context_twin``        ``fme_job_context``         regs, top level
+``fme_job_twin``                ``fme_job``                 regs, top level
+``fme_window_full_ring_twin``   ``fme_window_full_ring``    window, top level
+==============================  ==========================  ====================
+
+The window twin checks the wait limit of the runs task only while every run
+of reads in the wait was at most 22 cycles, so a testbench that reads longer
+runs does not trip it. The job twin follows each context's descriptors by POC
+and posts by context, so it checks order and abort done for every context.
+
+Limits
+------
+
+- The acks task of the record writer is not proved. Its k-induction of depth
+  4 passes the base case, so no trace of depth 4 breaks it, but the induction
+  step did not close with the lemmas written so far. It is listed in
+  ``FORMAL_KNOWN``. The record writer twin checks the same properties in
+  simulation.
+- The record writer proofs use two slots, CTU indices below 4 and records of
+  at most 20 leaves, and compare data, POC and addresses in the bits the
+  generator varies.
+- ``fme_job`` is proved with one context only, and the order of completion
+  entries is checked in simulation only.
+- The epoch proofs assume at most 256 commits. With more, an epoch value
+  repeats: if the active epoch ``E`` stays bound while 256 further commits are
+  made, the staged epoch becomes ``E`` again, and a descriptor written with
+  ``E`` for the new configuration matches the active epoch first and runs
+  under the old one. This was found by reasoning and is not checked by any
+  test.
+- A reader that reads the full-resolution ring without an idle cycle holds its
+  fill writes back without bound. The motion search leaves an idle cycle after
+  every 22 reads.
+- ``make formal`` runs no cover checks. The antecedents of the main
+  assertions (a tracked burst and beat leaving, a pushed entry, abort done, a
+  dispatch with the followed epoch, a refused descriptor retiring, a wait of
+  24 cycles) were each shown reachable by a bounded run that asserted their
+  negation and failed.
