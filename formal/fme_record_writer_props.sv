@@ -237,6 +237,8 @@ module fme_record_writer_props
     if (!rst_n) begin
       phase_q <= PHASE_MFIELD;
       beat_q  <= '0;
+      slot_q  <= '0;
+      index_q <= '0;
     end else if (port_fire) begin
       slot_q   <= gen_slot;
       index_q  <= gen_index;
@@ -409,14 +411,14 @@ module fme_record_writer_props
       ctu_b_own_q        <= 1;
     end else if (ctu_armed_q) begin
       if (port_fire && !ctu_in_q && gen_burst_first) begin
-        ctu_b_own_q <= ctu_b_own_q + 1'b1 - OpenW'(ctu_b_hit && ctu_b_before_q == '0);
-      end else if (ctu_b_hit && ctu_b_before_q == '0) begin
+        ctu_b_own_q <= ctu_b_own_q + 1'b1 - OpenW'(ctu_b_hit && ctu_b_before_q == '0 && ctu_b_own_q != '0);
+      end else if (ctu_b_hit && ctu_b_before_q == '0 && ctu_b_own_q != '0) begin
         ctu_b_own_q <= ctu_b_own_q - 1'b1;
       end
       if (ctu_b_hit && ctu_b_before_q != '0) begin
         ctu_b_before_q <= ctu_b_before_q - 1'b1;
       end
-      if (ctu_b_hit && ctu_b_before_q == '0 && wr_b_err) begin
+      if (ctu_b_hit && ctu_b_before_q == '0 && ctu_b_own_q != '0 && wr_b_err) begin
         ctu_err_q <= 1'b1;
       end
       if (port_fire && gen_ctu_last) begin
@@ -564,6 +566,7 @@ module fme_record_writer_props
       // name the writer's registers, so they change with it.
       assert (phase_q == PHASE_MFIELD || phase_q == PHASE_DEC || phase_q == PHASE_RECORD);
       assert (u_writer.in_beat_count_q == beat_q);
+      assert (32'(slot_q) < SLOTS_USED && 32'(index_q) < (1 << INDEX_W));
       if (phase_q == PHASE_RECORD && beat_q != '0) begin
         assert (u_writer.in_record_leaves_q == leaves_q);
       end
@@ -657,6 +660,10 @@ module fme_record_writer_props
         // lemmas on the burst queue and the response bits
         for (int slot = 0; slot < SLOT_COUNT; slot++) begin
           assert (slot_unanswered_q[slot] <= slot_entries[slot]);
+          if (slot >= SLOTS_USED) begin
+            assert (slot_unanswered_q[slot] == '0 && slot_entries[slot] == '0);
+            assert (u_writer.response_done_q[slot] == '0);
+          end
           assert (slot_complete_q[slot] + OpenW'((beat_q[3:0] != '0) && slot_q == SLOT_W'(slot) &&
                                                   !(phase_q == PHASE_MFIELD && beat_q == '0)) ==
                   slot_unanswered_q[slot]);
@@ -685,6 +692,11 @@ module fme_record_writer_props
                     (phase_q == PHASE_DEC) ? 1 + 32'(beat_q != '0) :
                     2 + ((beat_q == '0) ? 0 : 32'((beat_q - 1'b1) >> 4) + 1)));
           end
+          if (ctu_in_q) begin
+            assert (ctu_pushed_q >= OpenW'(3));
+          end
+          assert (32'(slot_unanswered_q[ctu_slot_q]) >= 32'(ctu_b_before_q) + 32'(ctu_b_own_q));
+          assert (32'(ctu_slot_q) < SLOTS_USED);
           assert (ctu_b_before_q == ahead_unanswered);
           assert (ctu_b_own_q == own_unanswered);
           assert (ctu_ack_ahead_q == ends_ahead + OpenW'(rw_job_ctu_done_valid));
