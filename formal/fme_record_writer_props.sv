@@ -664,9 +664,9 @@ module fme_record_writer_props
             assert (slot_unanswered_q[slot] == '0 && slot_entries[slot] == '0);
             assert (u_writer.response_done_q[slot] == '0);
           end
-          assert (slot_complete_q[slot] + OpenW'((beat_q[3:0] != '0) && slot_q == SLOT_W'(slot) &&
+          assert (32'(slot_complete_q[slot]) + 32'((beat_q[3:0] != '0) && slot_q == SLOT_W'(slot) &&
                                                   !(phase_q == PHASE_MFIELD && beat_q == '0)) ==
-                  slot_unanswered_q[slot]);
+                  32'(slot_unanswered_q[slot]));
           assert (u_writer.response_seq_q[slot] ==
                   u_writer.issue_seq_q[slot] - 4'(slot_unanswered_q[slot]));
           assert (32'($countones(
@@ -683,10 +683,12 @@ module fme_record_writer_props
         if (ctu_armed_q && !ctu_acked_q) begin
           assert (32'(ctu_bpos_q) + 32'(ctu_left_q) <= 32'(u_writer.u_burst_fifo.fifo_count_q));
           assert (ctu_left_q <= ctu_pushed_q && ctu_pushed_q <= OpenW'(2 + (LEAVES_MAX + 16) / 16));
-          assert (ctu_left_q != '0 || (rw_job_ctu_done_valid && ctu_ack_ahead_q == '0));
+          assert (ctu_left_q != '0 || (ctu_open_q && !ctu_in_q) ||
+                  (rw_job_ctu_done_valid && ctu_ack_ahead_q == '0));
           assert (own_slot_ok && own_end_ok);
           if (!ctu_in_q) begin
             assert (slot_q == ctu_slot_q && index_q == ctu_index_q);
+            assert (32'(ctu_bpos_q) + 32'(ctu_left_q) == 32'(u_writer.u_burst_fifo.fifo_count_q));
             assert (!(phase_q == PHASE_MFIELD && beat_q == '0));
             assert (32'(ctu_pushed_q) == ((phase_q == PHASE_MFIELD) ? 1 :
                     (phase_q == PHASE_DEC) ? 1 + 32'(beat_q != '0) :
@@ -697,10 +699,19 @@ module fme_record_writer_props
           end
           assert (32'(slot_unanswered_q[ctu_slot_q]) >= 32'(ctu_b_before_q) + 32'(ctu_b_own_q));
           assert (32'(ctu_slot_q) < SLOTS_USED);
+          if (ctu_bpos_q != '0) begin
+            assert (burst_end[ctu_bpos_q-1'b1]);
+          end else if (ctu_left_q == ctu_pushed_q) begin
+            assert (!u_writer.ctu_err_q);
+          end
           assert (ctu_b_before_q == ahead_unanswered);
           assert (ctu_b_own_q == own_unanswered);
-          assert (ctu_ack_ahead_q == ends_ahead + OpenW'(rw_job_ctu_done_valid));
-          assert (ctu_err_q == (own_errors || (ctu_left_q != ctu_pushed_q && u_writer.ctu_err_q)));
+          assert (ctu_ack_ahead_q == ends_ahead + OpenW'(rw_job_ctu_done_valid &&
+                                                         !(ctu_left_q == '0 &&
+                                                           (ctu_in_q || !ctu_open_q))));
+          if (!(ctu_left_q == '0 && (ctu_in_q || !ctu_open_q))) begin
+            assert (ctu_err_q == (own_errors || (ctu_left_q != ctu_pushed_q && u_writer.ctu_err_q)));
+          end
           if (ctu_left_q != ctu_pushed_q) begin
             assert (ctu_bpos_q == '0);
           end
