@@ -62,19 +62,19 @@ task                           method              time (s)  result
 =============================  ==================  ========  ==========
 ``fme_axi_manager_reads``      pdr                 7         PASS
 ``fme_axi_manager_routing``    pdr                 3         PASS
-``fme_axi_manager_writes``     pdr                 132       PASS
-``fme_fifo_depth3``            pdr                 1         PASS
-``fme_fifo_depth4``            pdr                 3         PASS
+``fme_axi_manager_writes``     pdr                 180       PASS
+``fme_fifo_depth3``            pdr                 2         PASS
+``fme_fifo_depth4``            pdr                 2         PASS
 ``fme_skid``                   pdr                 1         PASS
-``fme_window_full_ring_runs``  pdr                 33        PASS
-``fme_window_full_ring_rows``  pdr                 19        PASS
-``fme_job_context_epochs``     scorr, then pdr     9         PASS
-``fme_job_context_binding``    k-induction, k = 3  12        PASS
-``fme_job``                    k-induction, k = 8  9         PASS
-``fme_record_writer_bursts``   k-induction, k = 3  6         PASS
-``fme_record_writer_beats``    k-induction, k = 3  3         PASS
-``fme_record_writer_notify``   k-induction, k = 4  19        PASS
-``fme_record_writer_acks``     k-induction, k = 4  135       not proved
+``fme_window_full_ring_runs``  pdr                 56        PASS
+``fme_window_full_ring_rows``  pdr                 18        PASS
+``fme_job_context_epochs``     scorr, then pdr     6         PASS
+``fme_job_context_binding``    k-induction, k = 3  8         PASS
+``fme_job``                    k-induction, k = 8  5         PASS
+``fme_record_writer_bursts``   k-induction, k = 3  3         PASS
+``fme_record_writer_beats``    k-induction, k = 3  2         PASS
+``fme_record_writer_notify``   k-induction, k = 4  18        PASS
+``fme_record_writer_acks``     k-induction, k = 4  167       not proved
 =============================  ==================  ========  ==========
 
 ``make formal`` ends with 14 passed, 0 failed and one known issue. The run
