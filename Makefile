@@ -129,9 +129,8 @@ SBY           ?= sby
 FORMAL_JOBS   ?= $(wildcard formal/*.sby)
 FORMAL_LIMIT  ?= 600
 # Proofs that are undecided in the time allowed, or that do not run, are run with a short
-# limit and listed without failing. The context proofs name bank registers that the per-QP
-# table change renamed, so they stop at elaboration until their lemmas follow.
-FORMAL_KNOWN  ?= fme_record_writer_acks fme_job_context_epochs fme_job_context_binding
+# limit and listed without failing.
+FORMAL_KNOWN  ?= fme_record_writer_acks
 FORMAL_KNOWN_LIMIT ?= 240
 formal_tasks   = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^\#/d;/^ *$$/d;p}' $(1))
 

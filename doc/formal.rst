@@ -68,8 +68,8 @@ task                           method              time (s)  result
 ``fme_skid``                   pdr                 1         PASS
 ``fme_window_full_ring_runs``  pdr                 56        PASS
 ``fme_window_full_ring_rows``  pdr                 18        PASS
-``fme_job_context_epochs``     scorr, then pdr     6         PASS
-``fme_job_context_binding``    k-induction, k = 3  8         PASS
+``fme_job_context_epochs``     scorr, then pdr     24        PASS
+``fme_job_context_binding``    k-induction, k = 3  2         PASS
 ``fme_job``                    k-induction, k = 8  5         PASS
 ``fme_record_writer_bursts``   k-induction, k = 3  3         PASS
 ``fme_record_writer_beats``    k-induction, k = 3  2         PASS

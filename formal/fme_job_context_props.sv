@@ -330,13 +330,7 @@ module fme_job_context_props
         assert (u_context.active_valid_q == active_valid_q);
         assert (!staged_valid_q || u_context.staged_epoch_q == staged_epoch_q);
         assert (!active_valid_q || u_context.active_epoch_q == active_epoch_q);
-        assert (u_context.edit_bank_q != u_context.staged_bank_q);
-        assert (u_context.edit_bank_q != u_context.active_bank_q);
-        assert (u_context.staged_bank_q != u_context.active_bank_q);
-        assert (u_context.edit_bank_q < BANK_W'(BANK_COUNT));
-        assert (u_context.staged_bank_q < BANK_W'(BANK_COUNT));
-        assert (u_context.active_bank_q < BANK_W'(BANK_COUNT));
-        assert (u_context.cfg_bank_q[u_context.edit_bank_q] == edit_q);
+        assert (u_context.edit_cfg_q == edit_q);
         assert (tracked_valid_q == (commits_q > CommitW'(track_epoch_q)));
         assert (commits_q[EPOCH_W-1:0] == next_epoch_q && !commits_q[EPOCH_W]);
         if (staged_valid_q) begin
@@ -348,11 +342,11 @@ module fme_job_context_props
         end
         if (staged_valid_q && staged_epoch_q == track_epoch_q) begin
           assert (tracked_valid_q);
-          assert (u_context.cfg_bank_q[u_context.staged_bank_q] == tracked_cfg_q);
+          assert (u_context.slot_cfg_q[u_context.staged_slot] == tracked_cfg_q);
         end
         if (active_valid_q && active_epoch_q == track_epoch_q) begin
           assert (tracked_valid_q);
-          assert (u_context.cfg_bank_q[u_context.active_bank_q] == tracked_cfg_q);
+          assert (u_context.slot_cfg_q[u_context.active_slot_q] == tracked_cfg_q);
         end
         if (beat_seen_q) begin
           assert (u_context.desc_q.epoch == beat_epoch_q);
