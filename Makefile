@@ -15,6 +15,11 @@ TOPS      ?= fme_top_large fme_top_small
 # checkers and binds are linted with each build but never elaborated for synthesis
 LINT_CHECKER_FILELISTS ?= rtl/checkers/fme_checkers.f
 
+# Models of the RAM macros are read by lint, elaboration and simulation. Synthesis
+# takes the macros' Liberty cells instead. Elaboration reads the models too, so that
+# the wrappers' pins are checked against a module of the macro's own ports.
+MACRO_FILELISTS ?= rtl/fme_macros.f
+
 VERILATOR ?= verilator
 SLANG     ?= slang
 
@@ -56,19 +61,19 @@ elab: elab-$(1)
 
 lint-verilator-$(1): | $(BUILD_DIR)/lint
 	@echo "lint: verilator $(1) ($(2))"
-	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(2) \
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(2) $(addprefix -f ,$(MACRO_FILELISTS)) \
 	  $(addprefix -f ,$(LINT_CHECKER_FILELISTS)) --top-module $(1) \
 	  2>&1 | tee $(BUILD_DIR)/lint/verilator-$(1).log
 
 lint-slang-$(1): | $(BUILD_DIR)/lint
 	@echo "lint: slang $(1) ($(2))"
-	$(SLANG) $(SLANG_LINT_FLAGS) -f $(2) \
+	$(SLANG) $(SLANG_LINT_FLAGS) -f $(2) $(addprefix -f ,$(MACRO_FILELISTS)) \
 	  $(addprefix -f ,$(LINT_CHECKER_FILELISTS)) --top $(1) \
 	  2>&1 | tee $(BUILD_DIR)/lint/slang-$(1).log
 
 elab-$(1): | $(BUILD_DIR)/elab
 	@echo "elab: $(1) ($(2))"
-	$$(call SYN_LINT,$(2),$(1)) 2>&1 | tee $(BUILD_DIR)/elab/$(1).log
+	$$(call SYN_LINT,$(2) $(MACRO_FILELISTS),$(1)) 2>&1 | tee $(BUILD_DIR)/elab/$(1).log
 endef
 
 $(foreach index,$(build_indexes),$(eval $(call build_rules,$(word $(index),$(TOPS)),$(call filelist_of,$(index)))))

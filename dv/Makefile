@@ -52,6 +52,7 @@ TOP_small      := fme_top_small
 DEFINES_large  :=
 DEFINES_small  := +define+FME_SMALL
 CHECKER_LISTS  ?= rtl/checkers/fme_checkers.f
+MACRO_LISTS    ?= rtl/fme_macros.f
 TB_LIST        ?= dv/tb/tb.f
 TB_TOP         := tb_fme
 
@@ -107,7 +108,7 @@ CASE_ARGS_abort_queued ?= +latency=200
 
 UNIT_DIRS ?= $(patsubst %/Makefile,%,$(wildcard unit/*/Makefile))
 
-sim_lists = $(RTL_LIST_$(1)) $(CHECKER_LISTS) $(TB_LIST)
+sim_lists = $(RTL_LIST_$(1)) $(MACRO_LISTS) $(CHECKER_LISTS) $(TB_LIST)
 sim_bin   = $(call SIM_VERILATE_BIN,$(TB_TOP),$(SIM_DIR)/$(1))
 
 # Every build keeps its registers unset at power-up, so the random start state

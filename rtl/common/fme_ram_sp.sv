@@ -11,23 +11,243 @@ module fme_ram_sp #(
     output logic [ WIDTH-1:0] ram_rdata_o
 );
 
-  logic [WIDTH-1:0] ram_array_q [DEPTH];
-  logic [WIDTH-1:0] ram_rdata_q;
+  // single-port macros of the PDK, depth, width and area in 0.001 um2
+  localparam int MacroKinds = 9;
+  localparam int MacroDepth[MacroKinds] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int MacroWidth[MacroKinds] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
+  localparam longint MacroArea[MacroKinds] = '{
+      56435,
+      67185,
+      75247,
+      1517411,
+      343985,
+      343985,
+      365484,
+      2751883,
+      3353857
+  };
+  localparam int FlopMaxBits = 4096;
 
-  // write port
-  always_ff @(posedge clk) begin
-    if (ram_en_i && ram_we_i) begin
-      ram_array_q[ram_addr_i] <= ram_wdata_i;
+  // macro of least total area, then of fewest tiles
+  function automatic int macro_pick(input int depth, input int width);
+    int     best;
+    longint best_area;
+    int     best_tiles;
+    longint area;
+    int     tiles;
+    best       = 0;
+    best_area  = 0;
+    best_tiles = 0;
+    for (int kind = 0; kind < MacroKinds; kind++) begin
+      tiles = ((depth + MacroDepth[kind] - 1) / MacroDepth[kind]) *
+          ((width + MacroWidth[kind] - 1) / MacroWidth[kind]);
+      area = longint'(tiles) * MacroArea[kind];
+      if (kind == 0 || area < best_area || (area == best_area && tiles < best_tiles)) begin
+        best       = kind;
+        best_area  = area;
+        best_tiles = tiles;
+      end
     end
-  end
+    return best;
+  endfunction
 
-  // read port, output held between reads
-  always_ff @(posedge clk) begin
-    if (ram_en_i && !ram_we_i) begin
-      ram_rdata_q <= ram_array_q[ram_addr_i];
+  localparam bit Mapped = DEPTH * WIDTH > FlopMaxBits;
+  localparam int Macro = macro_pick(DEPTH, WIDTH);
+
+  if (!Mapped) begin : g_flops
+
+    logic [WIDTH-1:0] ram_array_q [DEPTH];
+    logic [WIDTH-1:0] ram_rdata_q;
+
+    always_ff @(posedge clk) begin
+      if (ram_en_i && ram_we_i) begin
+        ram_array_q[ram_addr_i] <= ram_wdata_i;
+      end
     end
-  end
 
-  assign ram_rdata_o = ram_rdata_q;
+    always_ff @(posedge clk) begin
+      if (ram_en_i && !ram_we_i) begin
+        ram_rdata_q <= ram_array_q[ram_addr_i];
+      end
+    end
+
+    assign ram_rdata_o = ram_rdata_q;
+
+  end else begin : g_macros
+
+    localparam int TileDepth = MacroDepth[Macro];
+    localparam int TileWidth = MacroWidth[Macro];
+    localparam int TileAddrW = $clog2(TileDepth);
+    localparam int Rows = (DEPTH + TileDepth - 1) / TileDepth;
+    localparam int Cols = (WIDTH + TileWidth - 1) / TileWidth;
+    localparam int RowW = Rows > 1 ? $clog2(Rows) : 1;
+    localparam int PadWidth = Cols * TileWidth;
+
+    logic [TileAddrW-1:0] tile_addr;
+    logic [     RowW-1:0] tile_row;
+    logic [ PadWidth-1:0] tile_wdata;
+    logic [ PadWidth-1:0] tile_rdata   [Rows];
+    logic                 read_issue;
+    logic                 read_fresh_q;
+    // verilator lint_off UNUSEDSIGNAL
+    // pad columns of the last tile are written as zero and never read
+    logic [ PadWidth-1:0] read_data;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [    WIDTH-1:0] read_hold_q;
+
+    // address split
+    assign tile_addr  = TileAddrW'(ram_addr_i);
+    assign tile_wdata = PadWidth'(ram_wdata_i);
+
+    if (Rows > 1) begin : g_rows
+      assign tile_row = RowW'(ram_addr_i[ADDR_W-1:TileAddrW]);
+    end else begin : g_one_row
+      assign tile_row = '0;
+    end
+
+    assign read_issue = ram_en_i && !ram_we_i;
+
+    // tiles
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic tile_ce;
+
+      assign tile_ce = ram_en_i && tile_row == RowW'(row);
+
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        logic [TileWidth-1:0] tile_wd;
+        logic [TileWidth-1:0] tile_rd;
+
+        assign tile_wd = tile_wdata[col*TileWidth+:TileWidth];
+        assign tile_rdata[row][col*TileWidth+:TileWidth] = tile_rd;
+
+        case (Macro)
+          0: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+          1: begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+          2: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+          3: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+          4: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+          5: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+          6: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+          7: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+          default:
+          begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we_i),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wd),
+                .rd_out (tile_rd)
+            );
+          end
+        endcase
+      end
+    end
+
+    // read tracking
+    // There is no reset port. The flag is loaded on every clock, so it is known one
+    // clock after the enable is.
+    always_ff @(posedge clk) begin
+      read_fresh_q <= read_issue;
+    end
+
+    // read data hold
+    // The macro output is only valid in the cycle after a read, so the word is kept
+    // here for the cycles after it.
+    if (Rows > 1) begin : g_read_rows
+      logic [RowW-1:0] read_row_q;
+
+      always_ff @(posedge clk) begin
+        if (read_issue) begin
+          read_row_q <= tile_row;
+        end
+      end
+
+      assign read_data = tile_rdata[read_row_q];
+    end else begin : g_read_one_row
+      assign read_data = tile_rdata[0];
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_fresh_q) begin
+        read_hold_q <= read_data[WIDTH-1:0];
+      end
+    end
+
+    assign ram_rdata_o = read_fresh_q ? read_data[WIDTH-1:0] : read_hold_q;
+
+  end
 
 endmodule

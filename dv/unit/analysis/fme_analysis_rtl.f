@@ -1,6 +1,18 @@
 rtl/fme_pkg.sv
 rtl/common/fme_fifo.sv
 rtl/common/fme_ram_1r1w.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_256x34.sv
+rtl/macros/fakeram7_64x21.sv
+rtl/macros/fakeram7_64x25.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram7_64x28.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
 rtl/analysis/fme_sobel_bin.sv
 rtl/analysis/fme_intra_shortlist.sv
 rtl/analysis/fme_spatial.sv

@@ -16,7 +16,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 
 # RTL of the three units, package first, for lint
-DATAPATH_RTL := rtl/fme_pkg.sv rtl/common/fme_fifo.sv rtl/common/fme_skid.sv rtl/common/fme_ram_1r1w.sv \
+DATAPATH_RTL := rtl/fme_pkg.sv rtl/common/fme_fifo.sv rtl/common/fme_skid.sv rtl/common/fme_ram_1r1w.sv -f rtl/fme_macros.f \
                 rtl/axi/fme_axi_manager.sv rtl/source/fme_decimator.sv rtl/source/fme_source_fetch.sv \
                 rtl/writer/fme_record_writer.sv
 DATAPATH_CHECKERS := rtl/checkers/fme_axi_manager_checker.sv rtl/checkers/fme_source_fetch_checker.sv \

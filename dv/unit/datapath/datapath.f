@@ -2,6 +2,7 @@ rtl/fme_pkg.sv
 rtl/common/fme_fifo.sv
 rtl/common/fme_skid.sv
 rtl/common/fme_ram_1r1w.sv
+-f rtl/fme_macros.f
 rtl/axi/fme_axi_manager.sv
 rtl/source/fme_decimator.sv
 rtl/source/fme_source_fetch.sv
