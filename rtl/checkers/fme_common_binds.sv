@@ -36,6 +36,7 @@ bind fme_ram_sp fme_ram_sp_checker #(
     .ram_en_i(ram_en_i),
     .ram_we_i(ram_we_i),
     .ram_addr_i(ram_addr_i),
+    .ram_wdata_i(ram_wdata_i),
     .ram_rdata_o(ram_rdata_o)
 );
 
@@ -49,6 +50,7 @@ bind fme_ram_1r1w fme_ram_1r1w_checker #(
     .ram_rd_addr_i(ram_rd_addr_i),
     .ram_rd_data_o(ram_rd_data_o),
     .ram_wr_en_i(ram_wr_en_i),
-    .ram_wr_addr_i(ram_wr_addr_i)
+    .ram_wr_addr_i(ram_wr_addr_i),
+    .ram_wr_data_i(ram_wr_data_i)
 );
 `endif

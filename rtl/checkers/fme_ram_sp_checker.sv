@@ -8,6 +8,7 @@ module fme_ram_sp_checker #(
     input logic              ram_en_i,
     input logic              ram_we_i,
     input logic [ADDR_W-1:0] ram_addr_i,
+    input logic [ WIDTH-1:0] ram_wdata_i,
     input logic [ WIDTH-1:0] ram_rdata_o
 );
 
@@ -37,6 +38,29 @@ module fme_ram_sp_checker #(
   ram_sp_addr_range_a :
   assert property (ram_en_i |-> 32'(ram_addr_i) < DEPTH)
   else $error("ram_sp: address %0d past depth %0d", ram_addr_i, DEPTH);
+
+  // shadow of the words written, which read data must match whatever the array is built from
+  logic [WIDTH-1:0] shadow_word     [DEPTH];
+  bit               shadow_written  [DEPTH];
+  logic [WIDTH-1:0] shadow_expect_q;
+  bit               shadow_check_q;
+
+  always_ff @(posedge clk) begin
+    shadow_check_q <= 1'b0;
+    if (checker_armed_q && ram_en_i === 1'b1 && !$isunknown({ram_we_i, ram_addr_i})) begin
+      if (ram_we_i) begin
+        shadow_word[ram_addr_i]    <= ram_wdata_i;
+        shadow_written[ram_addr_i] <= 1'b1;
+      end else if (shadow_written[ram_addr_i]) begin
+        shadow_expect_q <= shadow_word[ram_addr_i];
+        shadow_check_q  <= 1'b1;
+      end
+    end
+  end
+
+  ram_sp_rdata_match_a :
+  assert property (shadow_check_q |-> ram_rdata_o === shadow_expect_q)
+  else $error("ram_sp: read data %h, written %h", ram_rdata_o, shadow_expect_q);
 
   ram_sp_rdata_held_a :
   assert property (!checker_read |=> $stable(ram_rdata_o))
