@@ -73,7 +73,7 @@ for id in "${ids[@]}"; do
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
 
   log="$copy/mutant.log"
-  if ! (cd "$copy" && timeout "$limit" verilator --lint-only -Wno-fatal -f rtl/fme_large.f \
+  if ! (cd "$copy" && timeout "$limit" verilator --lint-only -Wno-fatal -f rtl/fme_large.f -f rtl/fme_macros.f \
     -f rtl/checkers/fme_checkers.f --top-module fme_top_large) >"$log.build" 2>&1; then
     echo "mutant $id: does not build ($file:$line)"
     broken=$((broken + 1))

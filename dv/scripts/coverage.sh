@@ -158,8 +158,8 @@ done
 
 # The memory model's tasks read testbench variables, which Verilator refuses as IMPURE
 # unless that check is turned off.
-build top_large tb_fme -f rtl/fme_large.f -f rtl/checkers/fme_checkers.f -f dv/tb/tb.f -Wno-IMPURE
-build top_small tb_fme -f rtl/fme_small.f -f rtl/checkers/fme_checkers.f -f dv/tb/tb.f -Wno-IMPURE \
+build top_large tb_fme -f rtl/fme_large.f -f rtl/fme_macros.f -f rtl/checkers/fme_checkers.f -f dv/tb/tb.f -Wno-IMPURE
+build top_small tb_fme -f rtl/fme_small.f -f rtl/fme_macros.f -f rtl/checkers/fme_checkers.f -f dv/tb/tb.f -Wno-IMPURE \
   +define+FME_SMALL
 for build_name in large small; do
   for run in $top_runs; do
