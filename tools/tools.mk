@@ -52,6 +52,12 @@ SYN_BLACKBOX  = $(if $(1),--boxes-by-parameters) $(addprefix --blackbox ,$(1))
 SYN_STAT      = --stat $(1)
 SYN_MEM_LIMIT = $(if $(1),--mem-max-bits $(1))
 
+# synthesis of a whole build with the RAM macros as Liberty cells, by tools/syn_top.tcl
+# Each report stands after a line "== <section>" in the log, for syn/synth_report.py.
+# $(call SYN_TOP,<file list>,<top>,<sdc>,<output folder>,<largest register array in bits>,<liberty files>)
+SYN_TOP_THREADS ?= $(TOOL_THREADS)
+SYN_TOP = SYN_TOP_DONT_USE='$(SYN_DONT_USE)' $(GATESYN) tools/syn_top.tcl $(2) $(1) $(3) $(4) $(5) $(SYN_TOP_THREADS) $(6)
+
 # summary of a synthesis log: cells, area and setup slack
 # $(call SYN_SUMMARY,<log>)
 SYN_SUMMARY = grep -E 'FLOW-04[0-2]' $(1)
