@@ -114,6 +114,8 @@ unit_files = $(call first_only,$(wildcard $(UNIT_FILES)))
 
 .PHONY: synth-unit
 
+# RAM wrappers that are not black boxes map onto the macros, whose Liberty cells go last
+synth-unit: SYN_LIBS += $(SYN_MACRO_LIBS)
 synth-unit:
 	@test -n "$(TOP)" -a -n "$(unit_files)" || { echo "synth-unit needs TOP and UNIT_FILES"; exit 1; }
 	mkdir -p $(unit_dir)
