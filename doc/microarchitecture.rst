@@ -1069,3 +1069,50 @@ motion vector line             ``fme_ram_sp``    1 x 60 x 320     1 x 30 x 320  
 refinement partial sums        ``fme_ram_1r1w``  1 x 49 x 214     1 x 49 x 214     10,486      10,486
 total                                                                              16,644,622  8,464,270
 =============================  ================  ===============  ===============  ==========  ==========
+
+RAM macros
+^^^^^^^^^^
+
+An array of more than 4,096 bits is built from the ASAP7 platform's RAM macros.
+Smaller arrays stay as flops. ``fme_ram_sp`` uses the single-port
+``fakeram7`` cells and ``fme_ram_1r1w`` the register-file cells
+(``fakeregfile``, one read and one write port). Each wrapper picks the cell of
+least total area for its depth and width from a table of the cells, taking the
+one with fewer tiles on a tie, and tiles it by depth and width. The row of a
+read is registered with the read and selects the tile output in the next
+cycle. Width beyond the array is written as zero and never read.
+
+Neither kind of cell holds its output. ``fakeram7`` drives undefined data after
+a cycle without a read or with a write, and ``fakeregfile`` after a cycle
+without a read. Both wrappers therefore keep the last word read in a register
+and return it until the next read, which gives the same cycle behaviour as the
+flop arrays. The register-file cells state no result for a read of the word
+being written in the same cycle. ``fme_ram_1r1w`` writes each word into its
+macro one cycle late and returns a read of that waiting word from its own
+register, so a read and a write of one word never meet in a cell and a read
+still returns the old word when both are issued in the same cycle. The write
+mask of the register-file cells is held at all ones.
+
+The simulation models in ``rtl/macros`` behave as the cells do, with undefined
+read data where the cells give none. The RAM checkers keep a shadow copy of
+every word written and compare each read with it, for mapped and flop arrays
+alike.
+
+The table gives the cell of each array and the tiles of one instance as rows
+x columns, then the macros of all its instances. The per-QP tables stay as
+flops in both builds. In the large build, synthesis removes the third column
+of the refinement partial sums (bits 92 to 137), which is never read there, so
+8 of its 10 macros remain.
+
+=============================  ======================  ======  ======  ======================  ======  ======
+array                          cell, large             tiles   macros  cell, small             tiles   macros
+=============================  ======================  ======  ======  ======================  ======  ======
+source buffer, both copies     ``fakeregfile_128x64``  2 x 3   48      ``fakeregfile_128x64``  2 x 3   48
+full-resolution rings          ``fakeram7_256x32``     24 x 5  1,920   ``fakeram7_256x32``     12 x 5  960
+full-resolution write buffers  ``fakeregfile_32x46``   2 x 4   16      ``fakeregfile_32x46``   2 x 4   16
+decimated rings                ``fakeram7_256x32``     1 x 5   120     ``fakeram7_64x21``      2 x 8   384
+direction block histograms     ``fakeregfile_32x46``   1 x 14  14      ``fakeregfile_32x46``   1 x 14  14
+motion vector line             ``fakeram7_64x25``      1 x 13  13      ``fakeram7_64x25``      1 x 13  13
+refinement partial sums        ``fakeregfile_32x46``   2 x 5   10      ``fakeregfile_32x46``   2 x 5   10
+total                                                          2,141                                   1,445
+=============================  ======================  ======  ======  ======================  ======  ======
