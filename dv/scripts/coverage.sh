@@ -77,7 +77,8 @@ seen = set()
 
 def expand(paths):
     for path in paths:
-        words = open(path).read().split()
+        lines = open(path).read().splitlines()
+        words = [word for line in lines if not line.lstrip().startswith("//") for word in line.split()]
         index = 0
         while index < len(words):
             word = words[index]
