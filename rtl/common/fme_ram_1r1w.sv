@@ -87,6 +87,9 @@ module fme_ram_1r1w #(
     logic [ PadWidth-1:0] tile_rdata      [Rows];
     logic                 read_forward;
     logic                 read_fresh_q;
+    logic                 read_forward_q;
+    logic [    WIDTH-1:0] forward_data_q;
+    logic [    WIDTH-1:0] read_word;
     // verilator lint_off UNUSEDSIGNAL
     // pad columns of the last tile are written as zero and never read
     logic [ PadWidth-1:0] read_data;
@@ -187,7 +190,14 @@ module fme_ram_1r1w #(
     // There is no reset port. The flags are loaded on every clock, so they are known
     // one clock after the enables are.
     always_ff @(posedge clk) begin
-      read_fresh_q <= ram_rd_en_i && !read_forward;
+      read_fresh_q   <= ram_rd_en_i && !read_forward;
+      read_forward_q <= read_forward;
+    end
+
+    // The waiting word is copied on every clock, so the address compare only sets a
+    // flag and never enables the wide registers.
+    always_ff @(posedge clk) begin
+      forward_data_q <= write_data_q;
     end
 
     // read data hold
@@ -205,15 +215,23 @@ module fme_ram_1r1w #(
       assign read_data = tile_rdata[0];
     end
 
-    always_ff @(posedge clk) begin
-      if (read_forward) begin
-        read_hold_q <= write_data_q;
-      end else if (read_fresh_q) begin
-        read_hold_q <= read_data[WIDTH-1:0];
+    always_comb begin
+      if (read_fresh_q) begin
+        read_word = read_data[WIDTH-1:0];
+      end else if (read_forward_q) begin
+        read_word = forward_data_q;
+      end else begin
+        read_word = read_hold_q;
       end
     end
 
-    assign ram_rd_data_o = read_fresh_q ? read_data[WIDTH-1:0] : read_hold_q;
+    always_ff @(posedge clk) begin
+      if (read_fresh_q || read_forward_q) begin
+        read_hold_q <= read_word;
+      end
+    end
+
+    assign ram_rd_data_o = read_word;
 
   end
 
