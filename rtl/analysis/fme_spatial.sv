@@ -101,8 +101,8 @@ module fme_spatial
   energy_t                                                   spa_parent_new;
   logic                                                      spa_parent_first;
 
-  logic            [          DC_THR_W-1:0]                  spa_thr_flat;
-  logic            [          DC_THR_W-1:0]                  spa_thr_homogeneous;
+  logic            [          DC_THR_W-1:0]                  spa_thr_flat_q;
+  logic            [          DC_THR_W-1:0]                  spa_thr_homogeneous_q;
   logic            [      HalfSumWidth-1:0]                  spa_sum_high;
   logic            [      HalfSumWidth-1:0]                  spa_sum_low;
   logic            [   HalfSquareWidth-1:0]                  spa_square_high;
@@ -309,8 +309,12 @@ module fme_spatial
       spa_node_y_n0      <= spa_node_y_d;
       spa_node_energy_n0 <= spa_node_energy_d;
     end
+    // The thresholds are taken with the tag to keep the slot select off the
+    // multipliers. A slot's settings hold from dispatch until its release.
     if (spa_block_emit && spa_row_r2[5:3] == '0 && spa_segment_r2 == '0) begin
-      spa_build_tag_q <= spa_tag_q;
+      spa_build_tag_q       <= spa_tag_q;
+      spa_thr_flat_q        <= job_slot_cfg[spa_tag_q.slot].qp_row.thr_flat;
+      spa_thr_homogeneous_q <= job_slot_cfg[spa_tag_q.slot].qp_row.thr_homogeneous;
     end
   end
 
@@ -344,8 +348,6 @@ module fme_spatial
   assign spa_sum_low = spa_node_energy_n0.sample_total[HalfSumWidth-1:0];
   assign spa_square_high = spa_node_energy_n0.square_total[NodeSquareWidth-1:HalfSquareWidth];
   assign spa_square_low = spa_node_energy_n0.square_total[HalfSquareWidth-1:0];
-  assign spa_thr_flat = job_slot_cfg[spa_build_tag_q.slot].qp_row.thr_flat;
-  assign spa_thr_homogeneous = job_slot_cfg[spa_build_tag_q.slot].qp_row.thr_homogeneous;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,10 +368,10 @@ module fme_spatial
       spa_sum_high_high_c1 <= SumPartWidth'(spa_sum_high) * SumPartWidth'(spa_sum_high);
       spa_sum_high_low_c1 <= SumPartWidth'(spa_sum_high) * SumPartWidth'(spa_sum_low);
       spa_sum_low_low_c1 <= SumPartWidth'(spa_sum_low) * SumPartWidth'(spa_sum_low);
-      spa_flat_high_c1 <= BoundPartWidth'(spa_thr_flat) * BoundPartWidth'(spa_square_high);
-      spa_flat_low_c1 <= BoundPartWidth'(spa_thr_flat) * BoundPartWidth'(spa_square_low);
-      spa_homog_high_c1 <= BoundPartWidth'(spa_thr_homogeneous) * BoundPartWidth'(spa_square_high);
-      spa_homog_low_c1 <= BoundPartWidth'(spa_thr_homogeneous) * BoundPartWidth'(spa_square_low);
+      spa_flat_high_c1 <= BoundPartWidth'(spa_thr_flat_q) * BoundPartWidth'(spa_square_high);
+      spa_flat_low_c1 <= BoundPartWidth'(spa_thr_flat_q) * BoundPartWidth'(spa_square_low);
+      spa_homog_high_c1 <= BoundPartWidth'(spa_thr_homogeneous_q) * BoundPartWidth'(spa_square_high);
+      spa_homog_low_c1 <= BoundPartWidth'(spa_thr_homogeneous_q) * BoundPartWidth'(spa_square_low);
     end
   end
 
