@@ -1,4 +1,5 @@
 rtl/fme_pkg.sv
+-f rtl/fme_macros.f
 rtl/common/fme_ram_sp.sv
 rtl/common/fme_ram_1r1w.sv
 rtl/common/fme_fifo.sv
