@@ -744,10 +744,15 @@ arriving column is a candidate ``dx``, and engine ``e`` compares the tile
 with rows ``e`` to ``e + 15`` of the register, that is ``dy = dy_base + e``.
 A pass covers four ``dy`` rows. At the turn to the next pass the register
 shifts up by four rows instead of fetching a column, so the 16 columns
-already held give the first candidate of the next pass. With one engine the
-four lanes of a column are launched on consecutive cycles and the scan waits
-for them. The row and column masks leave out decimated source samples
-outside the picture.
+already held give the first candidate of the next pass. This needs every
+held column to have been fetched during the pass that ends, which holds when
+``range_x`` is 32 or more. Narrower ranges (fewer than 16 columns a pass)
+skip the turn and start each pass from the left, fetching 15 columns before
+its first candidate. With one engine the four lanes of a column are launched
+on consecutive cycles and the scan waits for them, also after the last
+column of a search, so the next search's first column cannot overwrite the
+register before those lanes are launched. The row and column masks leave
+out decimated source samples outside the picture.
 
 Each lane's result forms a key ``{SAD, rank}``, where the rank from
 ``fme_motion_tie_key`` concatenates the anchor distance, the vector length,

@@ -85,6 +85,7 @@ module fme_motion_coarse
   logic [COLUMN_W-1:0] scan_columns_q;
   logic [1:0] scan_gap_q;
   logic scan_ref_q;
+  logic scan_reload_q;
   dec_coord_t scan_origin_x_q;
   dec_coord_t scan_origin_y_q;
   logic [5:0] scan_range_x_q;
@@ -96,6 +97,7 @@ module fme_motion_coarse
   mv_component_t [REF_COUNT-1:0] scan_anchor_x_q;
   mv_component_t [REF_COUNT-1:0] scan_anchor_y_q;
   logic scan_issue;
+  logic scan_idle;
   logic scan_pass_last;
   logic scan_column_last;
   logic scan_reverse;
@@ -145,14 +147,15 @@ module fme_motion_coarse
   logic done_ref_q;
 
   // scan geometry
-  assign scan_reverse = scan_pass_q[0];
+  assign scan_reverse = scan_pass_q[0] && !scan_reload_q;
   assign scan_dy_base = mv_component_t'(signed'({4'b0, scan_pass_q, 2'b0})) -
       mv_component_t'(signed'({5'b0, scan_range_y_q}));
   assign scan_lanes_left = (MV_W + 2)'(signed'({1'b0, scan_range_y_q})) -
       (MV_W + 2)'(scan_dy_base) + (MV_W + 2)'(1);
   assign scan_lanes = (scan_lanes_left > 4) ? 3'd4 : scan_lanes_left[2:0];
   assign scan_candidate = scan_column_q >= COLUMN_W'(DEC_TILE - 1);
-  assign scan_turn = (scan_pass_q != '0) && (scan_column_q == COLUMN_W'(DEC_TILE - 1));
+  assign scan_turn = !scan_reload_q && (scan_pass_q != '0) &&
+      (scan_column_q == COLUMN_W'(DEC_TILE - 1));
   assign scan_first = (scan_pass_q == '0) && (scan_column_q == COLUMN_W'(DEC_TILE - 1));
   assign scan_dx = scan_reverse ?
       mv_component_t'(signed'({4'b0, scan_range_x_q})) + mv_component_t'(DEC_TILE - 1) -
@@ -162,6 +165,7 @@ module fme_motion_coarse
   assign scan_request_x = scan_origin_x_q + dec_coord_t'(scan_dx) +
       (scan_reverse ? dec_coord_t'(0) : dec_coord_t'(DEC_TILE - 1));
   assign scan_issue = scan_active_q && (scan_gap_q == 2'd0);
+  assign scan_idle = !scan_active_q && (scan_gap_q == 2'd0);
   assign scan_column_last = scan_column_q == scan_columns_q;
   assign scan_pass_last = scan_pass_q == scan_passes_q;
 
@@ -176,24 +180,26 @@ module fme_motion_coarse
       scan_pass_q   <= '0;
       scan_column_q <= '0;
       scan_gap_q    <= '0;
+    end else if (scan_gap_q != 2'd0) begin
+      scan_gap_q <= scan_gap_q - 2'd1;
     end else if (scan_active_q) begin
-      if (scan_gap_q != 2'd0) begin
-        scan_gap_q <= scan_gap_q - 2'd1;
+      // One engine walks the lanes of a column in turn, so the next column waits. The gap
+      // after the last column also holds off the next search, whose first column would
+      // otherwise land in the register before the last lanes are launched.
+      if (ENGINES == 1 && scan_candidate) begin
+        scan_gap_q <= 2'(scan_lanes - 3'd1);
+      end
+      // The next pass starts on the columns already held, its rows shifted up. A pass of
+      // fewer than 16 new columns would leave held columns with rows of an earlier pass, so
+      // narrow ranges reload every column of each pass instead.
+      if (scan_column_last) begin
+        scan_column_q <= scan_reload_q ? '0 : COLUMN_W'(DEC_TILE - 1);
+        scan_pass_q   <= scan_pass_q + 4'd1;
+        if (scan_pass_last) begin
+          scan_active_q <= 1'b0;
+        end
       end else begin
-        // one engine walks the lanes of a column in turn, so the next column waits
-        if (ENGINES == 1 && scan_candidate) begin
-          scan_gap_q <= 2'(scan_lanes - 3'd1);
-        end
-        // the next pass starts on the columns already held, its rows shifted up
-        if (scan_column_last) begin
-          scan_column_q <= COLUMN_W'(DEC_TILE - 1);
-          scan_pass_q   <= scan_pass_q + 4'd1;
-          if (scan_pass_last) begin
-            scan_active_q <= 1'b0;
-          end
-        end else begin
-          scan_column_q <= scan_column_q + COLUMN_W'(1);
-        end
+        scan_column_q <= scan_column_q + COLUMN_W'(1);
       end
     end
   end
@@ -207,6 +213,7 @@ module fme_motion_coarse
       scan_origin_y_q <= dec_coord_t'({ctl_coarse_cy, 4'b0});
       scan_range_x_q  <= ctl_coarse_range_x;
       scan_range_y_q  <= ctl_coarse_range_y;
+      scan_reload_q   <= ctl_coarse_range_x < 6'(DEC_TILE / 2);
       scan_columns_q  <= COLUMN_W'({ctl_coarse_range_x, 1'b0}) + COLUMN_W'(DEC_TILE - 1);
       scan_passes_q   <= 4'(ctl_coarse_range_y[4:1]);
       for (int i = 0; i < DEC_TILE; i++) begin
@@ -462,8 +469,8 @@ module fme_motion_coarse
     end
   end
 
-  assign coarse_ctl_scan_idle   = !scan_active_q;
-  assign coarse_ctl_launch_idle = !scan_active_q && !(|column_valid_q) && !launch_active_q;
+  assign coarse_ctl_scan_idle   = scan_idle;
+  assign coarse_ctl_launch_idle = scan_idle && !(|column_valid_q) && !launch_active_q;
   assign coarse_ctl_done        = done_q;
   assign coarse_ctl_done_ref    = done_ref_q;
   assign coarse_ctl_best_x      = best_q.dx;
