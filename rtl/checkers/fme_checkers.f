@@ -6,6 +6,7 @@ rtl/checkers/fme_direction_checker.sv
 rtl/checkers/fme_fifo_checker.sv
 rtl/checkers/fme_job_checker.sv
 rtl/checkers/fme_motion_checker.sv
+rtl/checkers/fme_motion_coarse_checker.sv
 rtl/checkers/fme_ram_1r1w_checker.sv
 rtl/checkers/fme_ram_sp_checker.sv
 rtl/checkers/fme_record_writer_checker.sv

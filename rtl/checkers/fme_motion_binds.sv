@@ -20,3 +20,26 @@ bind fme_motion fme_motion_checker u_fme_motion_checker (
     .me_tc_result         (me_tc_result)
 );
 `endif
+
+`ifndef SYNTHESIS
+bind fme_motion_coarse fme_motion_coarse_checker #(
+    .ENGINES(ENGINES)
+) u_fme_motion_coarse_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .column_arrive (column_arrive),
+    .column_turn   (column_arrive_meta.turn),
+    .column_reverse(column_arrive_meta.reverse),
+    .launch_active (launch_active_q),
+    .launch_last   (launch_last),
+    .launch_lanes  (launch_meta_q.lanes),
+    .range_x       (scan_range_x_q),
+    .range_y       (scan_range_y_q),
+    .lane_stage    (engine_meta_valid_q[ENGINE_LATENCY-1]),
+    .lane_first    (lane_meta.first),
+    .lane_last     (lane_meta.last),
+    .lane_valid    (lane_valid_d),
+    .lane_dx       (lane_dx),
+    .lane_dy       (lane_dy)
+);
+`endif

@@ -37,5 +37,6 @@ lint:
 	    rtl/fme_pkg.sv -f rtl/fme_common.f -f rtl/motion/fme_motion.f --top-module fme_motion || exit 1; \
 	  slang -G ENGINES=$$engines rtl/fme_pkg.sv -f rtl/fme_common.f -f rtl/motion/fme_motion.f \
 	    rtl/checkers/fme_ram_sp_checker.sv rtl/checkers/fme_ram_1r1w_checker.sv \
-	    rtl/checkers/fme_motion_checker.sv rtl/checkers/fme_motion_binds.sv --top fme_motion || exit 1; \
+	    rtl/checkers/fme_motion_checker.sv rtl/checkers/fme_motion_coarse_checker.sv \
+	    rtl/checkers/fme_motion_binds.sv --top fme_motion || exit 1; \
 	done

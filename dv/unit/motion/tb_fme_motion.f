@@ -7,5 +7,6 @@ rtl/checkers/fme_ram_sp_checker.sv
 rtl/checkers/fme_ram_1r1w_checker.sv
 rtl/checkers/fme_common_binds.sv
 rtl/checkers/fme_motion_checker.sv
+rtl/checkers/fme_motion_coarse_checker.sv
 rtl/checkers/fme_motion_binds.sv
 dv/unit/motion/tb_fme_motion.sv
