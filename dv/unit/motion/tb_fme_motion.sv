@@ -10,6 +10,8 @@ module tb_fme_motion;
   localparam int WATCHDOG_CYCLES = 400000;
   // engine cycles per CTU required at full range with two references
   localparam int FULL_RANGE_CYCLES = (ENGINES > 1) ? 2406 : 9094;
+  localparam int SWEEP_RANGE_X[8] = '{0, 4, 8, 12, 16, 24, 28, 32};
+  localparam int SWEEP_RANGE_Y[8] = '{36, 20, 60, 44, 28, 52, 64, 12};
 
   typedef struct {
     string name;
@@ -39,12 +41,14 @@ module tb_fme_motion;
   int colmv_field[CTU_MAX][2][64][2];
   expect_part_t expect_part[CTU_MAX][2][PART_COUNT];
   int expect_anchor[CTU_MAX][2][2];
+  int expect_coarse[CTU_MAX][2][2];
   int part_rect[PART_COUNT][4];
   case_t cur;
   int pic_cols;
   int pic_rows;
   int pic_ctus;
   int errors;
+  int case_errors;
   int checks;
   int seed_state;
 
@@ -236,6 +240,7 @@ module tb_fme_motion;
         expect_part[ctu][r][p] = '{valid: 1'b0, mvx: 0, mvy: 0, sad: 0};
       end
       expect_anchor[ctu][r] = '{0, 0};
+      expect_coarse[ctu][r] = '{0, 0};
       if (!cur.ref_use[r]) continue;
 
       // anchor
@@ -272,6 +277,8 @@ module tb_fme_motion;
           end
         end
       end
+
+      expect_coarse[ctu][r] = '{cbx, cby};
 
       // predictors
       px[0] = 4 * cbx;
@@ -576,6 +583,7 @@ module tb_fme_motion;
 
   // result checker
   int results_seen;
+  int coarse_seen;
   int dones_seen;
   int releases_seen;
   int done_cycle[CTU_MAX];
@@ -597,13 +605,29 @@ module tb_fme_motion;
     end
   end
 
-  task automatic compare(string what, int got, int want);
+  // coarse best of every search, taken inside the unit because the refinement can hide a miss
+  always @(posedge clk) begin
+    if (rst_n && dut.coarse_done) begin
+      int ctu;
+      int r;
+      ctu = int'(dut.ctu_q.tag.index);
+      r   = int'(dut.coarse_done_ref);
+      compare($sformatf("ref %0d coarse x", r), int'(dut.coarse_best_x), expect_coarse[ctu][r][0],
+              ctu);
+      compare($sformatf("ref %0d coarse y", r), int'(dut.coarse_best_y), expect_coarse[ctu][r][1],
+              ctu);
+      coarse_seen++;
+    end
+  end
+
+  task automatic compare(string what, int got, int want, int ctu = -1);
     checks++;
     if (got != want) begin
       errors++;
-      if (errors < 30) begin
-        $display("ERROR %s ctu %0d: %s got %0d expected %0d", cur.name, results_seen, what, got,
-                 want);
+      case_errors++;
+      if (case_errors <= 10) begin
+        $display("ERROR %s ctu %0d: %s got %0d expected %0d", cur.name,
+                 (ctu < 0) ? results_seen : ctu, what, got, want);
       end
     end
   endtask
@@ -701,6 +725,8 @@ module tb_fme_motion;
     job_slot_cfg[slot].ctu_rows = CTU_COORD_W'(pic_rows);
     job_slot_cfg[slot].ctu_count = CTU_COUNT_W'(pic_ctus);
     results_seen = 0;
+    coarse_seen = 0;
+    case_errors = 0;
     dones_seen = 0;
     releases_seen = 0;
     head_ctu = 0;
@@ -739,6 +765,8 @@ module tb_fme_motion;
     repeat (20) @(posedge clk);
     compare("ctu done pulses", dones_seen, pic_ctus);
     compare("source releases", releases_seen, pic_ctus);
+    compare("coarse searches", coarse_seen,
+            pic_ctus * (int'(cur.ref_use[0]) + int'(cur.ref_use[1])));
     interval_sum = 0;
     interval_max = 0;
     for (int k = 1; k < pic_ctus; k++) begin
@@ -751,6 +779,9 @@ module tb_fme_motion;
         "case %-14s %0dx%0d range %0dx%0d refs %b colmv %0d: %0d CTUs, cycles per CTU mean %0d max %0d",
         cur.name, cur.width, cur.height, cur.range_x, cur.range_y, cur.ref_use, cur.colmv_use,
         pic_ctus, (pic_ctus > 1) ? interval_sum / (pic_ctus - 1) : 0, interval_max);
+    if (case_errors != 0) begin
+      $display("case %s: %0d errors", cur.name, case_errors);
+    end
     if (cur.name == "full_range" && interval_sum / (pic_ctus - 1) > FULL_RANGE_CYCLES) begin
       $display("ERROR %s: cycles per CTU mean %0d, limit %0d", cur.name,
                interval_sum / (pic_ctus - 1), FULL_RANGE_CYCLES);
@@ -807,6 +838,29 @@ module tb_fme_motion;
     cases.push_back('{"no_reference", 192, 128, 16, 8, 2'b00, 0, 0, 19, 1, 1});
     cases.push_back('{"ref1_only", 128, 64, 8, 4, 2'b10, 1, 0, 20, 0, 1});
     cases.push_back('{"range_zero", 64, 64, 0, 0, 2'b11, 1, 0, 21, 0, 0});
+    cases.push_back('{"range_y_36", 64, 64, 8, 36, 2'b01, 0, 0, 23, 0, 0});
+    cases.push_back('{"narrow_x", 128, 120, 4, 20, 2'b01, 0, 0, 24, 0, 1});
+    cases.push_back('{"bottom_row", 128, 64, 32, 28, 2'b11, 0, 0, 25, 1, 0});
+
+    // passes that end short of four rows, narrow columns and the last row of the range
+    for (int s = 0; s < 8; s++) begin
+      case_t sweep_case;
+      sweep_case = '{
+          name: $sformatf("sweep_%0d", s),
+          width: (s % 2 == 0) ? 64 : 128,
+          height: (s % 2 == 0) ? 128 : 64,
+          range_x: SWEEP_RANGE_X[s],
+          range_y: SWEEP_RANGE_Y[s],
+          ref_use: (s % 3 == 2) ? 2'b01 : 2'b11,
+          colmv_use: s % 2 == 1,
+          pattern: 0,
+          seed: 30 + s,
+          result_stall: s % 4 == 3,
+          ready_delay: s % 3 == 1
+      };
+      cases.push_back(sweep_case);
+    end
+
     for (int s = 0; s < 6; s++) begin
       case_t random_case;
       seed_state = 1000 + 7919 * s;
@@ -824,6 +878,24 @@ module tb_fme_motion;
       random_case.seed = 2000 + s;
       random_case.result_stall = next_random(2) == 1;
       random_case.ready_delay = 1'b1;
+      cases.push_back(random_case);
+    end
+
+    // random cases over the whole range
+    for (int s = 0; s < 6; s++) begin
+      case_t random_case;
+      seed_state = 5000 + 7919 * s;
+      random_case.name = $sformatf("random_range_%0d", s);
+      random_case.width = 64 + 8 * next_random(9);
+      random_case.height = 64 + 8 * next_random(9);
+      random_case.range_x = 4 * next_random(33);
+      random_case.range_y = 4 * next_random(17);
+      random_case.ref_use = 2'(1 + next_random(300) / 100);
+      random_case.colmv_use = next_random(2) == 1;
+      random_case.pattern = 0;
+      random_case.seed = 3000 + s;
+      random_case.result_stall = next_random(2) == 1;
+      random_case.ready_delay = next_random(2) == 1;
       cases.push_back(random_case);
     end
 
