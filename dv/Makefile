@@ -38,11 +38,7 @@ SEED              ?= 1
 STEP_LIMIT        ?= 900
 PERF_LIMIT        ?= 3600
 RELEASE_LIMIT     ?= 10800
-# coarse search misses its minimum with range_y above 32, with range_x below 16, and on the small
-# build at the last row
-KNOWN_ISSUES      ?= large-coarse_range_y36 small-coarse_range_y36 small-coarse_bottom_row \
-                     large-coarse_narrow_x small-coarse_narrow_x \
-                     large-random-4 large-random-6 large-random-12 large-random-19 small-random-16
+KNOWN_ISSUES      ?=
 
 BUILDS         ?= large small
 RTL_LIST_large ?= rtl/fme_large.f
