@@ -72,6 +72,11 @@ EQ_REF = $(GATESYN) ref --top $(2) $(addprefix --lib ,$(SYN_LIBS)) -o $(3) \
 # $(call EQ,<job file>,<extra options>)
 EQ = $(EQCHECK) --config $(1) $(2)
 
+# job file of the equivalence check of a netlist against its reference, registers
+# paired freely, one clock
+# $(call EQ_JOB,<top>,<reference>,<netlist>,<stages folder>) > job.yaml
+EQ_JOB = $(abspath tools/eq_job.sh) $(1) $(2) $(3) $(4) $(SYN_LIBS)
+
 # place and route through the OpenROAD flow scripts
 # $(call PNR,<design config>,<netlist>,<sdc>,<make target>)
 PNR_FLOW_MAKEFILE ?= $(FLOW_HOME)/Makefile
