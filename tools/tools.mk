@@ -15,6 +15,9 @@ SIM_SEED  ?= 1
 SIM_FLAGS ?= --build-threads $(TOOL_THREADS)
 SIM_RUN    = $(POPPY) sim $(SIM_FLAGS) $(addprefix -f ,$(1)) --top $(2) --seed $(3) $(4)
 
+# gate-level netlist with the kit's cell models, their specify blocks left out
+SIM_NETLIST_FLAGS ?= -nospecify
+
 # random power-up state of one module
 # $(call SIM_RANDOM_STATE,<seed>,<module>)
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
