@@ -197,12 +197,13 @@ mutants:
 
 # synthesis of both shipped builds at full size, RAM macros as Liberty cells, timed at
 # the slow corner against the top-level constraints
-# The temporal classifier still keeps 38 kbit of results in flops, past the 4,096-bit
-# limit, so the limit is raised until that array moves behind the RAM wrappers.
+# Two arrays of two entries stay in flops although they pass 4,096 bits: the temporal
+# classifier's reference-0 view (6,600 bits) and the decision unit's analysis FIFO
+# (4,498 bits). The limit is raised to let them through.
 SYN_TOP_SDC      ?= syn/fme_top.sdc
 SYN_MACRO_LIBS   ?= $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib)) \
                     $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeregfile_*.lib))
-SYN_MEM_MAX_BITS ?= 40960
+SYN_MEM_MAX_BITS ?= 8192
 
 define synth_rules
 .PHONY: synth-$(1)
@@ -218,3 +219,93 @@ synth-$(1):
 endef
 
 $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOPS)),$(call filelist_of,$(index)))))
+
+# layout, block by block, from one config and one SDC
+# Each block is synthesized alone, placed and routed by the flow, timed at the slow
+# and fast corners from its extracted parasitics, checked by syn/layout/check_layout.py
+# and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters of a block that
+# is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow such as a
+# lower utilization for a block whose pins set its size.
+PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_temporal fme_decision \
+                  fme_source_fetch
+PNR_FILELIST   ?= rtl/fme_large.f
+PNR_DIR        ?= $(BUILD_DIR)/pnr
+LAYOUT_CONFIG  ?= syn/layout/config.mk
+LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
+LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
+# blocks whose pins set their size: the temporal classifier takes the whole motion result
+PNR_FLOW_fme_temporal ?= CORE_UTILIZATION=10 PLACE_DENSITY=0.30 IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+PNR_BLOCK      ?=
+pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
+pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base
+
+.PHONY: pnr pnr-block
+
+# RAM wrappers map onto the macros, whose Liberty cells go last
+pnr-block: SYN_LIBS += $(SYN_MACRO_LIBS)
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@passed=0; failed=0; \
+	for block in $(PNR_BLOCKS); do \
+	  start=$$SECONDS; \
+	  if $(MAKE) --no-print-directory pnr-block PNR_BLOCK=$$block > $(PNR_DIR)/$$block.log 2>&1; then \
+	    passed=$$((passed + 1)); verdict=PASS; \
+	  else \
+	    failed=$$((failed + 1)); verdict="FAIL (log $(PNR_DIR)/$$block.log)"; \
+	  fi; \
+	  grep -E '^fme_[a-z_]+: cells' $(PNR_DIR)/$$block.log || true; \
+	  echo "pnr: $$block $$verdict $$((SECONDS - start)) s"; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+pnr-block:
+	@test -n "$(PNR_BLOCK)" || { echo "pnr-block needs PNR_BLOCK"; exit 1; }
+	rm -rf $(pnr_work)
+	mkdir -p $(pnr_work)/eq/in
+	$(call SYN,$(PNR_FILELIST),$(PNR_BLOCK),$(SYN_SDC),$(pnr_work)/synth.v,$(pnr_work)/eq/in/stages, \
+	  $(PNR_PARAMS_$(PNR_BLOCK)) $(call SYN_MEM_LIMIT,$(SYN_MEM_MAX_BITS)) \
+	  $(call SYN_STAT,$(pnr_work)/cells.txt)) > $(pnr_work)/synth.log 2>&1
+	$(call PNR,$(LAYOUT_CONFIG),$(pnr_work)/synth.v,$(LAYOUT_SDC),finish) \
+	  DESIGN_NAME=$(PNR_BLOCK) WORK_HOME=$(abspath $(pnr_work)) $(PNR_FLOW_$(PNR_BLOCK)) \
+	  LAYOUT_MACROS="$$(grep -oE '\b(fakeram|fakeregfile)[0-9a-z_]+' $(pnr_work)/synth.v | sort -u | tr '\n' ' ')" \
+	  > $(pnr_work)/flow.log 2>&1
+	LAYOUT_WC_LIBS='$(SYN_LIBS)' LAYOUT_BC_LIBS='$(LAYOUT_FAST_LIBS)' LAYOUT_DESIGN=$(PNR_BLOCK) \
+	  LAYOUT_NETLIST=$(pnr_results)/6_final.v LAYOUT_SDC=$(pnr_results)/6_final.sdc \
+	  LAYOUT_SPEF=$(pnr_results)/6_final.spef \
+	  $(STA) -no_init -exit syn/layout/corner_slack.tcl > $(pnr_work)/timing.log 2>&1
+	python3 syn/layout/check_layout.py $(pnr_work) $(PNR_BLOCK) $(pnr_work)/timing.log
+	$(call EQ_REF,$(PNR_FILELIST),$(PNR_BLOCK),$(pnr_work)/eq/in/ref.v,$(PNR_PARAMS_$(PNR_BLOCK))) \
+	  > $(pnr_work)/eq/ref.log 2>&1
+	cp $(pnr_results)/6_final.v $(pnr_work)/eq/in/net.v
+	$(call EQ_JOB,$(PNR_BLOCK),in/ref.v,in/net.v,in/stages) > $(pnr_work)/eq/job.yaml
+	cd $(pnr_work)/eq && $(call EQ,job.yaml) > eq.log 2>&1 || { tail -n 5 eq.log; exit 1; }
+	@echo "$(PNR_BLOCK): routed netlist equal to its RTL"
+
+# gate-level run of the large build's synthesized netlist (make synth) against the
+# reference model, started from unknown register values, with the kit's cell models
+GATE_TOP       ?= fme_top_large
+GATE_NETLIST   ?= $(BUILD_DIR)/syn/$(GATE_TOP)/$(GATE_TOP).v
+GATE_CASE      ?= quick_testsrc
+GATE_DIR       ?= $(BUILD_DIR)/gate
+GATE_CELL_DIR  ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS     ?= AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SIMPLE_RVT_TT_201020 \
+                  SEQ_RVT_TT_220101
+GATE_LIMIT     ?= 3600
+
+.PHONY: gate
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@rm -f $(GATE_DIR)/results.txt
+	@{ printf '%s\n' $(foreach cells,$(GATE_CELLS),$(GATE_CELL_DIR)/asap7sc7p5t_$(cells).v) \
+	    $(GATE_CELL_DIR)/empty.v $(GATE_NETLIST) rtl/fme_pkg.sv; \
+	  cat rtl/fme_macros.f dv/tb/tb.f; } > $(GATE_DIR)/gate.f
+	@dv/scripts/run_step.sh $(GATE_DIR)/results.txt generate-$(GATE_CASE) $(GATE_DIR)/generate.log plain \
+	  $(GATE_LIMIT) python3 dv/model/gen_case.py dv/tests/cases/$(GATE_CASE).json --out $(GATE_DIR)/$(GATE_CASE)
+	@dv/scripts/run_step.sh $(GATE_DIR)/results.txt gate-$(GATE_TOP)-$(GATE_CASE) $(GATE_DIR)/sim.log tb \
+	  $(GATE_LIMIT) $(call SIM_RUN,$(GATE_DIR)/gate.f,tb_fme,$(SIM_SEED),$(SIM_NETLIST_FLAGS) \
+	  +case=$(GATE_DIR)/$(GATE_CASE) +seed=$(SIM_SEED))
+	@dv/scripts/summary.sh $(GATE_DIR)/results.txt

@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+"""Pass or fail one routed block from the flow's reports and the corner timing log."""
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def fail(message):
+    print(f"FAIL {message}")
+    sys.exit(1)
+
+
+def load_json(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return json.loads(path.read_text())
+
+
+def metric(report, key, path):
+    if key not in report:
+        fail(f"no {key} in {path}")
+    return report[key]
+
+
+def unrouted_nets(def_path):
+    if not def_path.is_file():
+        fail(f"missing layout {def_path}")
+    text = def_path.read_text()
+    match = re.search(r"^NETS \d+ ;(.*?)^END NETS", text, re.S | re.M)
+    if not match:
+        fail(f"no NETS section in {def_path}")
+    unrouted = []
+    for net in match.group(1).split(";"):
+        net = net.strip()
+        if not net.startswith("-"):
+            continue
+        pins = len(re.findall(r"\(\s*\S+\s+\S+\s*\)", net.split("+")[0]))
+        if pins > 1 and "ROUTED" not in net:
+            unrouted.append(net.split()[1])
+    return unrouted
+
+
+def corner_slacks(log_path):
+    if not log_path.is_file():
+        fail(f"missing timing log {log_path}")
+    slacks = {}
+    for line in log_path.read_text().splitlines():
+        match = re.fullmatch(r"corner (WC|BC) (setup|hold) (-?[0-9.]+)", line.strip())
+        if match:
+            slacks[(match.group(1), match.group(2))] = float(match.group(3))
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                fail(f"no {check} slack at {corner} in {log_path}")
+    return slacks
+
+
+def main():
+    if len(sys.argv) != 4:
+        fail("usage: check_layout.py WORK_DIR DESIGN TIMING_LOG")
+    work, design, timing_log = Path(sys.argv[1]), sys.argv[2], Path(sys.argv[3])
+    logs = work / "logs" / "asap7" / design / "base"
+    results = work / "results" / "asap7" / design / "base"
+
+    route_path = logs / "5_2_route.json"
+    route = load_json(route_path)
+    drc = metric(route, "detailedroute__route__drc_errors", route_path)
+    finish_path = logs / "6_report.json"
+    finish = load_json(finish_path)
+    area = metric(finish, "finish__design__instance__area", finish_path)
+    macros = metric(finish, "finish__design__instance__count__macros", finish_path)
+    cells = metric(finish, "finish__design__instance__count__stdcell", finish_path)
+    unrouted = unrouted_nets(results / "6_final.def")
+    slacks = corner_slacks(timing_log)
+
+    print(f"{design}: cells {cells}, area {area:.1f} um2, macros {macros}, "
+          f"drc {drc}, unrouted nets {len(unrouted)}, "
+          + ", ".join(f"{c} {k} {v:.1f} ps" for (c, k), v in sorted(slacks.items())))
+    problems = []
+    if drc != 0:
+        problems.append(f"{drc} routing DRC violations")
+    if unrouted:
+        problems.append(f"{len(unrouted)} unrouted nets, first {unrouted[0]}")
+    problems += [f"{k} slack {v:.1f} ps at {c}" for (c, k), v in slacks.items() if v < 0]
+    if problems:
+        fail(f"{design}: " + "; ".join(problems))
+    print(f"PASS {design}")
+
+
+if __name__ == "__main__":
+    main()
