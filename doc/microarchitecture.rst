@@ -1032,8 +1032,8 @@ full or a new CTU finds the notify FIFO full, or when the plan register
 cannot move into the AW and W FIFOs. It never stalls on write responses.
 One beat moves a cycle when the memory takes them.
 
-A notify beat is sent for every acknowledged CTU, including one whose write
-response carried an error.
+A notify beat is sent for every acknowledged CTU except one whose write
+response carried an error. That CTU's entry leaves the FIFO without a beat.
 
 ================  ======================  ==========  ==========================
 storage           kind                    size        contents
