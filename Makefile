@@ -226,8 +226,7 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters of a block that
 # is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow such as a
 # lower utilization for a block whose pins set its size.
-PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_temporal fme_decision \
-                  fme_source_fetch
+PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
