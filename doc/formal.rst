@@ -66,8 +66,8 @@ task                           method              time (s)  result
 ``fme_fifo_depth3``            pdr                 2         PASS
 ``fme_fifo_depth4``            pdr                 2         PASS
 ``fme_skid``                   pdr                 1         PASS
-``fme_window_full_ring_runs``  pdr                 56        PASS
-``fme_window_full_ring_rows``  pdr                 18        PASS
+``fme_window_full_ring_runs``  pdr                 over 240  not proved
+``fme_window_full_ring_rows``  pdr                 over 240  not proved
 ``fme_job_context_epochs``     scorr, then pdr     24        PASS
 ``fme_job_context_binding``    k-induction, k = 3  2         PASS
 ``fme_job``                    k-induction, k = 8  5         PASS
@@ -77,7 +77,7 @@ task                           method              time (s)  result
 ``fme_record_writer_acks``     k-induction, k = 4  167       not proved
 =============================  ==================  ========  ==========
 
-``make formal`` ends with 14 passed, 0 failed and one known issue. The run
+``make formal`` ends with 12 passed, 0 failed and three known issues. The run
 shared the machine with other jobs, so the times are a guide only.
 
 Record writer
@@ -202,6 +202,11 @@ and posts by context, so it checks order and abort done for every context.
 Limits
 ------
 
+- The two ring tasks proved in 56 s and 18 s while the ring banks were plain
+  arrays. With the banks on the RAM macros (the wrapper's tiles, held read
+  word and macro models) pdr does not finish within the limit, so both are
+  listed in ``FORMAL_KNOWN`` until the banks are abstracted in the proof. The
+  ring twin checks the same bounds in simulation.
 - The acks task of the record writer is not proved. Its k-induction of depth
   4 passes the base case, so no trace of depth 4 breaks it, but the induction
   step did not close with the lemmas written so far. It is listed in
