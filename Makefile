@@ -140,7 +140,7 @@ FORMAL_LIMIT  ?= 600
 # limit and listed without failing. The ring proofs closed with the ring banks as plain
 # arrays and no longer finish with the banks on the RAM macros.
 FORMAL_KNOWN  ?= fme_record_writer_acks fme_window_full_ring_runs fme_window_full_ring_rows
-FORMAL_KNOWN_LIMIT ?= 240
+FORMAL_KNOWN_LIMIT ?= 60
 formal_tasks   = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^\#/d;/^ *$$/d;p}' $(1))
 
 .PHONY: formal coverage

@@ -7,7 +7,7 @@ freely, constrains them only where the unit's neighbours are bound by the
 interface specification, and checks the unit's outputs with immediate
 assertions. ``make formal`` runs every task of every job with a limit of 600 s
 and passes only on PASS. Tasks listed in ``FORMAL_KNOWN`` run with a limit of
-240 s, are reported as not proved and do not fail the target.
+60 s, are reported as not proved and do not fail the target.
 
 Every proof is unbounded. Two methods are used. ABC's property-directed
 reachability (``abc pdr``, after ``scorr`` where the engine line says so)
@@ -66,8 +66,8 @@ task                           method              time (s)  result
 ``fme_fifo_depth3``            pdr                 2         PASS
 ``fme_fifo_depth4``            pdr                 2         PASS
 ``fme_skid``                   pdr                 1         PASS
-``fme_window_full_ring_runs``  pdr                 over 240  not proved
-``fme_window_full_ring_rows``  pdr                 over 240  not proved
+``fme_window_full_ring_runs``  pdr                 over 60   not proved
+``fme_window_full_ring_rows``  pdr                 over 60   not proved
 ``fme_job_context_epochs``     scorr, then pdr     24        PASS
 ``fme_job_context_binding``    k-induction, k = 3  2         PASS
 ``fme_job``                    k-induction, k = 8  5         PASS
