@@ -306,6 +306,6 @@ gate:
 	@dv/scripts/run_step.sh $(GATE_DIR)/results.txt generate-$(GATE_CASE) $(GATE_DIR)/generate.log plain \
 	  $(GATE_LIMIT) python3 dv/model/gen_case.py dv/tests/cases/$(GATE_CASE).json --out $(GATE_DIR)/$(GATE_CASE)
 	@dv/scripts/run_step.sh $(GATE_DIR)/results.txt gate-$(GATE_TOP)-$(GATE_CASE) $(GATE_DIR)/sim.log tb \
-	  $(GATE_LIMIT) $(call SIM_RUN,$(GATE_DIR)/gate.f,tb_fme,$(SIM_SEED),$(SIM_NETLIST_FLAGS) \
+	  $(GATE_LIMIT) $(call SIM_RUN,$(GATE_DIR)/gate.f,tb_fme,$(SIM_SEED),$(SIM_NETLIST_FLAGS) +define+FME_NETLIST \
 	  +case=$(GATE_DIR)/$(GATE_CASE) +seed=$(SIM_SEED))
 	@dv/scripts/summary.sh $(GATE_DIR)/results.txt

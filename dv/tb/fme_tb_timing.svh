@@ -1,6 +1,26 @@
   // reconfiguration cost and same-cycle requests
 
+`ifdef FME_NETLIST
+  // A netlist carries no bound checkers, so the timing hooks read a record of zeros there,
+  // and no timing case runs on a netlist.
+  struct {
+    logic                          cover_alloc;
+    int                            cover_alloc_ctx;
+    int                            job_reg_cpl_count;
+    logic                          job_reg_cpl_error;
+    logic                          reg_job_cpl_pop;
+    int                            hits_commit_at_dispatch_check;
+    int                            hits_commit_at_last_ctu_retire;
+    int                            hits_doorbell_during_abort;
+    int                            hits_partial_strobe;
+    int                            hits_pop_at_post;
+    int                            hits_table_write_at_dispatch_read;
+    int                            hits_w1c_with_event;
+  } timing_cover_none = '{default: 0};
+`define TIMING_COVER timing_cover_none
+`else
 `define TIMING_COVER dut.u_top.u_fme_cover_timing
+`endif
 
   localparam int TIMING_TARGET_OWN = 64;
   localparam int TIMING_TARGET_OTHER = 0;
