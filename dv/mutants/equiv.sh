@@ -59,7 +59,7 @@ fi
 
 # top is the mutated module, with its default parameters
 top=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$file" | head -n 1)
-sources=$(grep -v -e '^[[:space:]]*$' -e '^//' -e '/fme_top' rtl/fme_large.f rtl/fme_macros.f)
+sources=$(grep -h -v -e '^[[:space:]]*$' -e '^//' -e '/fme_top' rtl/fme_large.f rtl/fme_macros.f)
 gold=$(for source in $sources; do printf '%s ' "$root/$source"; done)
 gate=$(for source in $sources; do printf '%s ' "$copy/gate/$source"; done)
 sed -e "s|@TOP@|$top|g" -e "s|@GOLD@|$gold|" -e "s|@GATE@|$gate|" -e "s|@PARAMS@|$params|" \
