@@ -167,6 +167,7 @@ point                                    reason
 ``cov_status_aborted``                   abort_queued fails in the coverage build (known issue), so no run reaches it
 ``cov_abort_done``                       abort_queued fails in the coverage build (known issue), so no run reaches it
 ``cov_all_slots_busy``                   multi_context fails in the coverage build (known issue), so no run reaches it
+``cov_doorbell_during_abort``            doorbell_in_abort fails in the coverage build (known issue); make test hits it
 ``cov_cpl_queue_full``                   many_pictures fills the queue at the large build only
 ``cov_cpl_pop_at_full``                  many_pictures fills the queue at the large build only
 ``cov_cpl_pop_empty``                    the top-level host pops only after reading a nonzero count; regs tests it
