@@ -55,12 +55,16 @@ RTL is SystemVerilog for one 320 MHz clock in ASAP7.
 - Picture-wide search windows per reference, so each reference sample is read
   once per picture, and pictures of one context overlap at their boundary.
 - A notify beat per CTU once its record is in memory, held under backpressure.
+- RAM arrays over 4,096 bits on the ASAP7 RAM macros behind two wrappers,
+  with simulation models of the macros in rtl/macros/.
 
 The interface specification (doc/interface.rst) defines the ports, registers,
 descriptor, memory layouts, records, completion codes and reset, and
-doc/algorithm.rst fixes every computation to the bit. doc/microarchitecture.rst
-describes the units, and doc/design_review.rst the faults found in the plan
-and the tests that cover them. The register header for software is
+doc/algorithm.rst fixes every computation to the bit.
+doc/microarchitecture.rst describes the units and their storage,
+doc/design_review.rst the faults found in the plan and the tests that cover
+them, doc/test_plan.rst the features with their tests and cover points, and
+doc/formal.rst the formal proofs. The register header for software is
 include/fme_regs.h.
 
 ## Building and testing
@@ -69,88 +73,167 @@ include/fme_regs.h.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | the synthesis tool's lint of both builds, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | the unit testbenches and the top-level testbench at both builds, with the reference model's expectations |
-| `make -C dv perf` | the performance case alone |
-| `make formal` | the formal proofs in formal/ |
-| `make coverage` | line and branch coverage of rtl/ (doc/coverage.rst) |
+| `make test` | unit testbenches, the top-level testbench at both builds (directed, measurement, same-cycle and four random cases a build), all against the reference model, steps run side by side |
+| `make formal` | the formal proofs in formal/ (doc/formal.rst) |
+| `make coverage` | line, branch and cover-point coverage (doc/coverage.rst, doc/test_plan.rst) |
 | `make mutants` | the 30 drawn mutants, deliberate test bugs, each on a copy of the tree |
+| `make -C dv perf` | the release measurements: full-width pictures, all contexts at once, true displacement clips |
+| `make -C dv timing` | the reconfiguration cost at both builds and the same-cycle cases |
+| `make -C dv random SEEDS="1 2 ... 50"` | more random top-level cases |
+| `make synth` | synthesis of both builds at full size with the RAM macros, timed at the slow corner |
+| `make pnr` | place and route of each unit in `PNR_BLOCKS`, timed at both corners, with each routed netlist proved equal to its RTL |
+| `make gate` | the large build's synthesized netlist (after `make synth`) against the reference model from unknown register values |
 | `make synth-unit TOP=... UNIT_FILES=...` | synthesis and timing of one unit |
 
 `.ci/run` installs what the tests need and runs `make lint elab test formal
-coverage mutants`. The tools behind each step, and their versions, are listed
-in tools/README.rst.
+coverage mutants`. `make -C dv perf`, `make synth`, `make pnr` and `make gate`
+are release steps outside CI. The tools behind each step, and their versions,
+are listed in tools/README.rst.
 
-The top-level testbench (dv/tb) runs cases defined in dv/tests/cases. For each
-case the generator (dv/model/gen_case.py) makes the clip with ffmpeg, lays it
-out in the block's tiled format, runs the Python reference model
-(dv/model/fme_model.py) and writes the memory image, the host script and the
-expected output. The testbench then runs the host script over the register
-port against an AXI4 memory with random latency and backpressure, and
-compares every record, motion field and decimated tile with the model, checks
-quadtree coverage, epochs and notify order, and fails on its cycle watchdog.
+The top-level testbench (dv/tb) runs cases defined in dv/tests/cases, or
+drawn from a seed by dv/model/gen_random.py. For each case the generator
+(dv/model/gen_case.py) makes the clip with ffmpeg, lays it out in the block's
+tiled format, runs the Python reference model (dv/model/fme_model.py) and
+writes the memory image, the host script and the expected output. The
+testbench runs the host script over the register port against an AXI4
+memory with random latency, backpressure and injected errors, and compares
+every record, motion field, decimated tile, completion entry and notify beat
+with the model. It checks quadtree coverage, epochs and notify order, and
+fails on its cycle watchdog.
 
 ## Measured results
 
+Every figure is at 200-cycle read latency with random backpressure on every
+channel and a stalling notify port, unless the row says otherwise.
+
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
-| cycles per CTU, sustained, 200-cycle latency, random backpressure | 1,989 | 6,837 | 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,969 | 7,919 | at most 2,500 / 10,000 | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,246 | 9,092 | | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,421 | 4,535 | at most 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, 512x320 pan | 1,990 | 6,838 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,759 | 9,325 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,405 | 9,053 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read per CTU (512x320 pan, two references) | 17,239 | 17,239 | | `make -C dv perf` |
-| bytes written per CTU | 1,362 | 1,362 | | `make -C dv perf` |
-| textured 8x8 blocks reporting the true displacement | 100% of 1,397 | 100% | at least 98% | `make -C dv perf` |
-| analysis cycles per CTU | 513 | 513 | | `make -f dv/unit/analysis/Makefile test` |
+| bytes read and written per CTU, full width | 25,974 and 1,091 | 25,141 and 1,114 | | `make -C dv perf` |
+| memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
+| staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
+| staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
+| textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 99.77%, 99.00% | | at least 98% each | `make -C dv perf` |
+| the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
+| the same, 1920x256 test pattern pan (-100,+48) | 86.7% | | at least 98% | `make -C dv perf` |
+| cells, area, flops | 1,111,558 cells, 884,314 um2, 250,300 flops | 761,778 cells, 483,935 um2, 182,098 flops | | `make synth` |
+| RAM macros, macro bits | 2,178 (2,040 fakeram7_256x32, 45 fakeram7_64x25, 55 fakeregfile_128x64, 38 fakeregfile_32x46), 17,290,176 bits | 1,468 (960 fakeram7_256x32, 384 fakeram7_64x21, 29 fakeram7_64x25, 55 fakeregfile_128x64, 40 fakeregfile_32x46), 8,936,256 bits | | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +44.3 ps | +46.1 ps | at least 0 at 3,125 ps | `make synth` |
+| line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
+| `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
-At 122,400 CTUs per second the large build's measured traffic is about
-2.3 GB/s, against the 10.24 GB/s of the port. `make coverage` reported 98.7%
-of lines and 98.4% of branches of rtl/ (target 90%), and `make formal` proves
-the FIFO, the skid buffer and the AXI manager's limits, routing and write
-order without a depth bound. The synthesis tool's timing
-estimate at the slow corner meets 3,125 ps for every unit run through
-`make synth-unit` (RAMs held as black boxes), which is not a sign-off.
+The full-width rows were measured on the final RTL. The rows for all contexts
+at once, the true-displacement clips and the reconfiguration cost were
+measured before the RAM macro mapping, the coarse search fix and the
+dependency fix were merged, and were not repeated since.
+
+The negative reconfiguration figure means the first picture of a new
+geometry started sooner than in the same run without the retune, because it
+searches no reference. Throughput and reconfiguration cost are defined in the
+interface specification (sections Throughput and Reconfiguration cost), and
+the true-displacement share in the algorithm specification (section True
+displacement).
+
+Units laid out by `make pnr`, each alone with its own pins as ports, at the
+slow (WC) and fast (BC) corners of ASAP7:
+
+| unit | cells | area | WC setup / hold slack | BC setup / hold slack | routed DRC violations | routed netlist equal to its RTL |
+| --- | --- | --- | --- | --- | --- | --- |
+| fme_regfile | 2,021 | 240 um2 | 1,503.5 / 41.9 ps | 2,007.5 / 38.2 ps | 0 | proved |
+| fme_axi_manager | 9,313 | 1,033 um2 | 2,101.7 / 53.7 ps | 2,289.1 / 38.5 ps | 0 | proved |
+| fme_record_writer | 16,641 | 1,996 um2 | 1,059.9 / 59.0 ps | 1,782.7 / 37.4 ps | 0 | proved |
+| fme_spatial | 15,363 | 1,894 um2 | 1,009.3 / 77.7 ps | 1,572.5 / 36.5 ps | 0 | proved |
+
+Every net of these units is routed, and none holds a macro. All four figures
+come from `make pnr`.
+
+`make gate` ran `quick_testsrc` on the large build's synthesized netlist
+(1,111,558 cells and its RAM macros) in the event simulator from unknown
+register values: every record matched the model, and every control output
+was known from reset on.
 
 ## Known issues
 
 Each line is a missing step, an unmet target or a weakness, with its reason.
 
-- The full design has not been synthesized, placed and routed, or checked for
-  equivalence (`make synth` and `make pnr` do not exist yet). The RAM wrapper
-  models are behavioural and are not yet mapped onto the ASAP7 macros. Only
-  the unit timing probes of `make synth-unit` were run, with RAMs as black
-  boxes, so a RAM's own timing is a guess there.
-- The motion search meets its engine budget at the large build by one cycle
-  (2,405 against 2,406 per CTU), so any added step in the search misses it.
-- Some paths run from a unit's input to its output through logic with no
-  register (the job unit from its enable to the completion-error pulse, the
-  AXI manager from a client's valid to its ready, and the register file).
-  They met timing alone, but they add to the neighbouring unit's path.
-- The temporal classifier holds its two motion results, about 38 kbit, in
-  flops rather than behind the RAM wrapper, and each context's per-QP table
-  is six small RAMs, which makes the job unit large.
-- The full-HD pan (`pan_hd`, three 1920x1080 pictures, 1,530 CTUs) is outside
-  `make test` because it takes about seven minutes at one build. It runs with
-  `make -C dv test CASES=pan_hd` and matched the model at the large build at
-  200-cycle latency.
-- The true-displacement share is measured on one edge-rich pan. On a wider
-  pan of the same clip the model itself reports 96.9%, because blocks whose
-  match lies outside the picture miss. That pan was not run on the RTL.
-- These cases of the interface specification are not tested directly: a
-  doorbell while an abort is pending, a W1C write and a new event on the same
-  bit in one cycle, a commit in the cycle of a dispatch check, a table write
-  in the cycle of a dispatch read, a pop in the cycle a completion is posted,
-  and partial register write strobes at the top level. The interrupt is
-  tested at the small build only.
-- The window cache lets fill writes wait while a reader repeats one row at one
-  column. This cannot deadlock, but it was not checked against every read
-  pattern of the motion search.
-- The record writer's ordering has no formal proof (the bounded proof needed
-  past 80 cycles and ran far over the time budget), and the formal proofs
-  start from reset, never from a reset in mid-run.
-- Coverage runs the top-level testbench in plain Verilator with `-Wno-IMPURE`,
-  because its memory model's tasks read testbench variables.
-- Of the 30 drawn mutants (dv/mutants/mutants.tsv, run by `make mutants`),
-  rows 12 and 13 are waived with their reasons in the table, row 30 is proved
-  equivalent by eqy, and rows 8, 19, 24 and 25 survive their tests. Those four
-  are equivalent by reading (two loop bounds one past the end of an array, a
-  comparison whose two arms agree at the boundary, and an absolute value at
-  zero), but their eqy proofs did not finish in the time allowed, so they are
-  listed in `MUTANT_KNOWN` and do not fail the target.
+- Only four units are laid out (`make pnr`: register file, AXI manager, record
+  writer, spatial analyzer). The temporal classifier, whose 22,246 pins set
+  its size, missed after two attempts: with pins on two layers the router left
+  nets unrouted, and with pins on four layers it finished with 571 DRC
+  violations. The decision unit (66,765 cells) routed cleanly at its first
+  attempt but missed hold by 64 ps at WC, and the source fetch's first attempt
+  left nets unrouted. The job unit, direction analyzer, window cache and motion
+  search are far past the 40,000-cell limit for a block and have no reduced
+  layout yet, so the full design has no layout and no routed-netlist
+  equivalence proof.
+- Synthesis timing is an estimate before layout, with margins of 44 ps (large)
+  and 46 ps (small). The worst path of each unit before buffering is negative
+  in several units (`make synth` reports both; only the estimate
+  decides pass or fail). The macros' Liberty files exist at the typical corner
+  only, so the macros are timed there while the cells use the slow corner.
+- The macro choice of the RAM wrappers weighs area alone, so each window ring
+  bank of 6,000 x 160 bits takes 120 fakeram7_256x32 macros (1,920 for the
+  full-resolution rings of the large build).
+- Two arrays of two entries stay in flops although they pass 4,096 bits: the
+  temporal classifier's reference-0 view (6,600 bits) and the decision unit's
+  analysis FIFO (4,498 bits). The motion search's result register (19,277
+  bits) is also in flops, because all 169 partitions are written in the cycle
+  a refinement ends.
+- The test-pattern clip `truth_testsrc` (1,920x256, pan (-100,+48)) reaches
+  86.7% of textured blocks at the true displacement, in the model as in the
+  RTL, below the 98% target. CTUs whose window reaches past the bottom edge
+  pick a wrong coarse vector on the repeating pattern. It is kept as a failing
+  measurement in `make -C dv perf` (`PERF_KNOWN`).
+- The 64-sample-wide picture takes 2,759 cycles per CTU at the large build,
+  because the refinement waits for window regions at every row start. The
+  figure is stated, not held to the full-width target.
+- Write responses of the memory model arrive after 0 to 12 cycles; the
+  200-cycle latency applies to reads.
+- Random cases put write errors only on the last CTU of a picture and skip the
+  counters check after them, because the specification does not say which
+  CTUs count as done when a record write fails and later CTUs finish.
+- The same-cycle cases steer their register writes by offsets from port
+  events that fit the present pipeline; a change of latency needs a new sweep,
+  and the required cover point fails until then. Partial write strobes are
+  not tested on RING_TAIL, W1C or write-only registers. The doorbell-during-
+  abort cover point can undercount when two contexts abort at once.
+- The record writer's acknowledgement proof does not close (`FORMAL_KNOWN`);
+  its simulation twin checks it. The record writer is proved at small sizes,
+  the job unit with one context, and completion-entry order and the QP table
+  row given at dispatch are checked in simulation only. The AXI manager's read
+  proof bounds the bursts on the bus but not the requests held in its client
+  buffers. Proofs start from reset only.
+- Epochs are 8 bits. A configuration that stays active through 256 further
+  commits lets the staged epoch take its value again, so a descriptor meant
+  for the new configuration would run under the old one. Found by reasoning,
+  not tested.
+- A reader of the full-resolution ring that never leaves an idle cycle holds
+  fill writes back without bound. The motion search always leaves one, which
+  the formal proof relies on.
+- In the line-coverage build, abort_queued, multi_context and
+  doorbell_in_abort end with pictures that have no completion entry and with
+  more CTUs counted than completed, although the same cases pass in
+  `make test`. The cause is not known (the coverage build also differs in how
+  the memory model's tasks are scheduled). The three runs are listed in
+  `make coverage` as known failures, and the cover points only they reach are
+  known gaps in doc/test_plan.rst.
+- Cover points that `make coverage` does not reach are listed, each with its
+  reason, in the known gaps of doc/test_plan.rst.
+- Mutant rows 8 and 24 are proved equivalent on the changed expression only,
+  and rows 25 and 30 on the whole module from a common all-zero start. Rows 12
+  and 13 are waived with their reasons in the table.
+- The architecture changes made during closure (RAM macros behind the
+  wrappers, the per-QP tables split into flops and a RAM, the registered unit
+  boundaries, the classifier's result store) had no separate design review.
+- `.ci/run` takes about 65 minutes on 8 cores, past the half-hour aim: the
+  coverage builds and runs of `make coverage` go one after another (about 38
+  minutes), `make test` takes about 7 and `make formal` about 6.
+- ffmpeg's `gradients` source gives different pictures on each run, so no
+  case uses it.
+- The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
+  because of its run time (`make -C dv test CASES=pan_hd`).
