@@ -140,3 +140,170 @@ Findings
        retired as ABORTED before abort done.
      - Top-level case ``abort_queued``: exactly one completion for every
        descriptor submitted before the abort.
+
+Closure changes
+---------------
+
+The architecture changes made during closure were reviewed in the same way,
+from the requirements and the plan alone: the RAM wrappers and the macros
+behind them, the per-QP tables split into an edit bank in flops and one RAM
+per context, the registered unit boundaries, and the temporal classifier's
+result store. The fixes in rows 16 to 19 are proposed and not yet made, and
+the tests they name are still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16
+     - A descriptor that already carries the epoch of the next commit is
+       held, so the first dispatch after the commit binds that epoch while
+       its rows are still being copied, and a second COMMIT follows before
+       the copy ends. The plan holds back only table and field writes, so the
+       second commit starts a copy into the other slot, and the slot now
+       active keeps its old rows from the row the first copy had reached up
+       to row 51. In the same way, a QP_THR read during a copy meets the
+       copy on the one multiplexer over the edit rows.
+     - medium
+     - COMMIT waits for the copy, and table reads get a multiplexer of their
+       own or wait as well. The plan and the specification's table of
+       requests that meet say which requests wait.
+     - Register unit test with a held descriptor of the next epoch, a
+       binding at copy row 10 and a second commit at row 20, checking every
+       QP row given at dispatch under the bound epoch, and a QP_THR read in
+       every cycle of a copy.
+   * - 17
+     - Context 2 commits and then writes one QP_THR row, which waits without
+       ``bvalid`` for the copy (52 rows and two skipped cycles for the one
+       dispatch read of the context that can fall inside it). The port takes
+       one write at a time, so a following RING_TAIL write of context 5, and
+       its first CTU, come up to about 50 cycles later than in the reference
+       run, where the other contexts' cost must be 0. If the copy holds every
+       request of its context, as the Job and context unit section can be
+       read, the EPOCH read of a submit to context 2 delays context 5 in the
+       same way.
+     - medium
+     - Table and field writes go ahead during the copy. The fields are
+       already in the staged slot, and a write to a row the copy has not
+       reached first writes that row's old value into the RAM in the same
+       cycle (a 52-bit mask of copied rows), waiting only for a dispatch read
+       of the RAM. Only COMMIT waits, and the specification states that a
+       second commit within a copy delays other contexts' register accesses.
+     - ``make -C dv timing`` with this host sequence, other cost 0. The
+       reconfiguration figures in the README predate the table split and
+       have to be measured again.
+   * - 18
+     - The Storage section was not updated. It lists the per-QP tables as
+       48 x 156 x 8 and says they stay as flops, while the plan places one
+       128 x 48 RAM per context as a macro, and neither of its tables holds
+       the result store (90 x 430). Recomputed, the RAMs hold 16,672,570 bits
+       in the large build and 8,497,594 in the small build, not 16,644,622
+       and 8,464,270, and the macros number 2,180 and 1,468, not 2,141 and
+       1,445 (4 ``fakeram7_64x25`` per table, 7 ``fakeregfile_128x64`` for
+       the store).
+     - low
+     - Correct both tables and drop the sentence that keeps the tables in
+       flops. The design needs no change.
+     - The macro counts that the README gives from ``make synth`` (2,178
+       and 1,468) match, once the two macros of the refinement partial sums
+       that synthesis removes in the large build are taken off.
+   * - 19
+     - The CTU-done and completion-error pulses reach the register file one
+       cycle after the event in the job unit. A CNT_CLEAR that takes effect
+       in the cycle a CTU retires is followed by that CTU's count, and a W1C
+       of IRQ_STATUS bit 1 in the cycle an error completion is posted clears
+       the bit, and ``irq`` with it, for one cycle before the pulse sets it
+       again. The specification gives no outcome for a clear meeting a
+       counter event, and its rule for W1C and a new event does not say in
+       which cycle the event arrives.
+     - low
+     - No change to the design. The specification's table of requests that
+       meet states that these events reach IRQ_STATUS and the counters one
+       cycle after the job unit posts or retires them, and that CNT_CLEAR
+       wins over an event in the same cycle.
+     - A same-cycle case in ``make -C dv timing`` that moves CNT_CLEAR and
+       the W1C over the cycles around an error completion and a CTU's last
+       write response.
+
+These cases were worked through without finding a fault.
+
+RAM wrappers:
+
+- A read and a write of one word in one cycle of ``fme_ram_1r1w`` return the
+  old word, because the write reaches the macro one cycle later, and a read
+  in that later cycle returns the waiting word, also when a second write to
+  the same word is issued then.
+- A read of the waiting word followed by a write to another word in the next
+  cycle returns the right word only if the wrapper captures it in the read
+  cycle, which the plan's wording implies but does not state.
+- A read of ``fme_ram_sp`` after a write of the same word returns the new
+  word, because the single-port wrapper writes at once, and a read and a
+  write never share its port (reads win at every ring bank, and the table
+  copy skips dispatch reads).
+- The held word across a gap serves the write buffer's drain while its bank
+  is read, the decision unit's emitter while the record writer stalls, and
+  the QP row taken one cycle after the dispatch read.
+- The direction histograms (neighbouring words one cycle apart), the
+  refinement partial sums (49 cycles apart), the source buffer (complete
+  entries only) and the write buffer (read after the write cycle) never
+  read a word in the cycle it is written.
+- A reset with a write waiting loses that write, and no RAM content is used
+  after reset before it is written again.
+- The cell, tiles and macros of every array in the RAM macros table follow
+  from its depth and width, and sum to 2,141 and 1,445.
+
+Per-QP tables (beyond rows 16 to 18):
+
+- A commit in the cycle of a dispatch check that binds the old staged epoch
+  leaves the check and its RAM read on the old staged slot, and the copy
+  targets the old active slot, skipping that cycle and the next.
+- A dispatch that binds an epoch while its slot is still copied takes the
+  row from the edit bank, which equals the slot's final rows while table
+  writes wait.
+- A commit in the cycle the context's last CTU retires is bound by the next
+  picture, which does not wait for the copy, so the copy adds no idle cycle
+  to its own context.
+- An abort in mid-copy does not touch the copy, and a reset in mid-copy
+  clears the epochs, so nothing reads the partly written slot before a new
+  commit copies all 52 rows.
+- A table write in the cycle of a dispatch read meets only the edit flops,
+  while the dispatch reads the RAM, so the dispatch still sees the old row.
+
+Registered unit boundaries:
+
+- The registered ``rd_req_ready`` of each two-entry client buffer takes one
+  request a cycle without overflow, the 16-burst limit is counted from the
+  grant, and AR, AW and W leave from buffers whose valid and payload hold
+  until the memory's ready.
+- The AXI4-Lite ready signals, taken from the holding registers, keep one
+  read and one write at a time, accept AW and W in either order, and return
+  the old value to a read that meets a write in one cycle.
+- A completion posted in the cycle of a pop and the pop both take effect in
+  the queue, and IRQ_STATUS bit 0 follows the queue's valid one cycle later
+  through ``cpl_valid_q``.
+- Each posted error completion and each retired CTU gives exactly one pulse,
+  at most one a cycle, so no event is lost or counted twice.
+- The client buffer, the AR buffer and the R register add about three
+  cycles to a read round trip of about 220, so a full-resolution walker with
+  64 beats of credit still fills a reference's 256 beats of a CTU in about
+  900 cycles, well inside the 2,500-cycle budget.
+
+Result store:
+
+- The copy of 45 words, one a cycle, reads a result register that the
+  motion search does not change while it is valid, and the motion search
+  needs that register again only at its next refinement store, hundreds of
+  cycles later, or 45 cycles later for a picture that searches nothing,
+  where the source fetch's 256 beats a CTU set the pace.
+- Classification reads the registered view, not the store, and outlasts the
+  copy, so an entry is offered only after its last word is written.
+- The decision unit reads only the entry it holds, while copies write only
+  the free entry, and every beat needs at most one store word, read in the
+  cycle of its request and held while the record writer stalls.
+- The cost pipeline's store read overlaps the load state, so the store adds
+  no cycle per node.

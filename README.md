@@ -227,9 +227,16 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
 - Mutant rows 8 and 24 are proved equivalent on the changed expression only,
   and rows 25 and 30 on the whole module from a common all-zero start. Rows 12
   and 13 are waived with their reasons in the table.
-- The architecture changes made during closure (RAM macros behind the
-  wrappers, the per-QP tables split into flops and a RAM, the registered unit
-  boundaries, the classifier's result store) had no separate design review.
+- The review of the closure changes (Design review, section Closure changes,
+  rows 16 to 19) left four faults open, found by reasoning and not tested. The
+  plan does not say which register requests the post-commit copy of the per-QP
+  table holds back, and if a COMMIT is not held, a commit after a binding in
+  mid-copy leaves the active table partly copied. A table write during the
+  copy waits up to 54 cycles, and the register port with it, so another
+  context's doorbell can land later than without the retune. The Storage
+  section's RAM and macro tables omit the per-QP table RAMs and the result
+  store. The specification gives no outcome for CNT_CLEAR or a W1C meeting the
+  register file's delayed CTU-done and error pulses.
 - `.ci/run` takes about 65 minutes on 8 cores, past the half-hour aim: the
   coverage builds and runs of `make coverage` go one after another (about 38
   minutes), `make test` takes about 7 and `make formal` about 6.
