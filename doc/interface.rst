@@ -178,9 +178,12 @@ Each context has three configuration banks whose roles (edit, staged, active)
 rotate. Software writes only the edit bank. A commit validates it. A valid
 edit bank becomes the staged configuration in one cycle and takes the
 context's next epoch. Epochs are 8-bit, the first accepted commit after
-reset takes epoch 0, and each later one takes the next value. The bank that leaves the staged or idle role becomes
-the new edit bank and is loaded with a copy of the committed bank, 52 table
-rows and the fields, so software edits on top of what it committed. Register
+reset takes epoch 0, and each later one takes the next value. A commit whose
+next value equals the active epoch skips it and takes the value after, so the
+staged epoch never equals the active one. The bank that leaves the staged or
+idle role becomes the new edit bank and is loaded with a copy of the committed
+bank, 52 table rows and the fields, so software edits on top of what it
+committed. Register
 writes to the context's edit bank wait (no ``bvalid``) until the copy ends.
 A second commit before binding replaces the staged configuration with a new
 epoch. A rejected commit changes nothing and sets bit 2 of CTX_STATUS and bit
@@ -442,6 +445,9 @@ commit in the cycle the context's last CTU retires    the commit is staged and
                                                       the next picture binds it
 second commit before binding                          new epoch replaces the
                                                       staged one
+commit in the cycle of a binding                      the commit compares its
+                                                      next value with the
+                                                      epoch being bound
 table or field write during the post-commit copy      write waits for the copy
 table write in the cycle of a dispatch read           the dispatch reads first
 doorbell in the cycle of an abort                     the abort takes the
