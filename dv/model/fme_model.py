@@ -677,6 +677,13 @@ class Context:
         self.deferred = []
 
 
+def commit_epoch(next_epoch, active):
+    """Epoch a commit takes. The active epoch is skipped, so the staged epoch never equals it."""
+    if active is not None and next_epoch == active["epoch"]:
+        return (next_epoch + 1) & 0xFF
+    return next_epoch
+
+
 def output_regions(out, count):
     return out, out + 2560 * count, out + 3072 * count
 
@@ -697,8 +704,9 @@ def descriptor_malformed(op):
 FAILED_RUNS = ("ABORTED", "READ_ERROR", "WRITE_ERROR", "DEPENDENCY")
 
 
-def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080):
-    contexts = {}
+def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, contexts=None):
+    if contexts is None:
+        contexts = {}
     outputs = {}
     beats = {}
     notify = []
@@ -725,9 +733,10 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080):
         elif kind == "commit":
             if ctx.edit["cfg"] is None or not cfg_valid(ctx.edit["cfg"], max_width, max_height):
                 continue
+            epoch = commit_epoch(ctx.next_epoch, ctx.active)
             ctx.staged = {"cfg": dict(ctx.edit["cfg"]), "table": dict(ctx.edit["table"]),
-                          "epoch": ctx.next_epoch}
-            ctx.next_epoch = (ctx.next_epoch + 1) & 0xFF
+                          "epoch": epoch}
+            ctx.next_epoch = (epoch + 1) & 0xFF
         elif kind == "submit":
             epoch = ctx.staged["epoch"] if ctx.staged is not None else ctx.active["epoch"]
             if op.get("epoch") is not None:

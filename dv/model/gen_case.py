@@ -372,8 +372,10 @@ def build(case, programs, out_dir, check, write=True):
 
     plane_map = {p["src"]: p["plane"] for p in pictures}
     start = time.time()
+    states = {}
     modelled, beats, notify, completions = model.run_jobs(operations, plane_map, layout["fields"],
-                                                          max_width=max_width, max_height=max_height)
+                                                          max_width=max_width, max_height=max_height,
+                                                          contexts=states)
     model_seconds = time.time() - start
 
     # expected statuses against the model, which derives epoch errors on its own
@@ -415,7 +417,7 @@ def build(case, programs, out_dir, check, write=True):
         final_host.append(f"read 0x050 {total_ctus} 0xFFFFFFFF")
         final_host.append(f"read 0x044 {len(beats)} 0xFFFFFFFF")
     for program in contexts:
-        epoch = (program["commits"] - 1) & 0xFF
+        epoch = states[program["ctx"]].active["epoch"]
         final_host.append(f"read 0x{0x1034 + 0x400 * program['ctx']:x} 0x{epoch | 1 << 17:x} 0x3FFFF")
     final_host.append("read 0x014 0x0 0x3")
     final_host.append("end")

@@ -402,8 +402,10 @@ def build(case, plans, run, drawer, out_dir):
     plane_map = {p["src"]: p["plane"] for p in pictures}
     max_width, max_height = gen_case.BUILDS[case["build"]]
     start = time.time()
+    states = {}
     modelled, beats, notify, completions = model.run_jobs(operations, plane_map, layout["fields"],
-                                                          max_width=max_width, max_height=max_height)
+                                                          max_width=max_width, max_height=max_height,
+                                                          contexts=states)
     model_seconds = time.time() - start
 
     outcome = {(c[0], c[1]): c for c in completions}
@@ -455,7 +457,7 @@ def build(case, plans, run, drawer, out_dir):
         host.append(f"read 0x050 {sum(p.geometry.count for p in modelled)} 0xFFFFFFFF")
         host.append(f"read 0x044 {len(beats)} 0xFFFFFFFF")
     for program in contexts:
-        epoch = (program["commits"] - 1) & 0xFF
+        epoch = states[program["ctx"]].active["epoch"]
         host.append(f"read 0x{0x1034 + 0x400 * program['ctx']:x} 0x{epoch | 1 << 17:x} 0x3FFFF")
     # a pop of the empty queue is ignored
     host.extend(["write 0x030 0x1", "read 0x020 0x0 0x3F", "read 0x014 0x0 0x3", "end"])

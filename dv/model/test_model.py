@@ -271,6 +271,25 @@ def test_temporal_neighbours_inside_ctu():
     assert ctu.temporal[21] == (1, 1, 1)
 
 
+def test_commit_skips_active_epoch():
+    assert model.commit_epoch(5, None) == 5
+    assert model.commit_epoch(5, {"epoch": 4}) == 5
+    assert model.commit_epoch(255, {"epoch": 255}) == 0
+    # 256 commits over a bound epoch 2, the last of which reaches 2 again and takes 3
+    ctx = model.Context()
+    ctx.active = {"epoch": 2}
+    ctx.next_epoch = 3
+    cfg = {"width": 64, "height": 64, "range_x": 0, "range_y": 0, "refs": 0}
+    staged = []
+    for _ in range(256):
+        contexts = {0: ctx}
+        model.run_jobs([{"op": "cfg", "ctx": 0, "cfg": cfg}, {"op": "commit", "ctx": 0}], {},
+                       contexts=contexts)
+        staged.append(ctx.staged["epoch"])
+    assert staged[:-1] == list(range(3, 256)) + [0, 1]
+    assert staged[-1] == 3 and ctx.next_epoch == 4
+
+
 if __name__ == "__main__":
     failed = 0
     names = [name for name in dir() if name.startswith("test_")]
