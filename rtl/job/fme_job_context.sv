@@ -93,6 +93,7 @@ module fme_job_context
   logic [EPOCH_W-1:0] staged_epoch_q;
   logic [EPOCH_W-1:0] active_epoch_q;
   logic [EPOCH_W-1:0] next_epoch_q;
+  logic [EPOCH_W-1:0] commit_epoch;
   logic match_active;
   logic match_staged;
   logic bind_staged;
@@ -270,6 +271,12 @@ module fme_job_context
       (slot_cfg_q[staged_slot].height != slot_cfg_q[active_slot_q].height) ||
       (slot_cfg_q[staged_slot].refs != slot_cfg_q[active_slot_q].refs));
 
+  // A commit skips the active epoch, so a descriptor written for the new staged bank can
+  // never match the old active one after the 8-bit count wraps. A bind in the same cycle
+  // needs no skip, because the next epoch always follows the staged one being bound.
+  assign commit_epoch = (active_valid_q && !bind_staged && (next_epoch_q == active_epoch_q)) ?
+      next_epoch_q + 1'b1 : next_epoch_q;
+
   // bank roles and epochs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,8 +294,8 @@ module fme_job_context
       end
       if (commit_fire && commit_valid) begin
         staged_valid_q <= 1'b1;
-        staged_epoch_q <= next_epoch_q;
-        next_epoch_q   <= next_epoch_q + 1'b1;
+        staged_epoch_q <= commit_epoch;
+        next_epoch_q   <= commit_epoch + 1'b1;
       end else if (bind_staged) begin
         staged_valid_q <= 1'b0;
       end
