@@ -58,4 +58,13 @@ bind fme_job fme_job_checker u_fme_job_checker (
     .cpl_credit            (cpl_credit_q),
     .cpl_count             (job_reg_cpl_count)
 );
+
+bind fme_job_context fme_job_context_checker u_fme_job_context_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .staged_valid(staged_valid_q),
+    .staged_epoch(staged_epoch_q),
+    .active_valid(active_valid_q),
+    .active_epoch(active_epoch_q)
+);
 `endif

@@ -232,4 +232,36 @@ module fme_job_checker
   else $error("job: completion credits and queued entries exceed the queue depth");
 
 endmodule
+
+// The context checker sits with the job checker, so the checker list keeps one line per unit.
+// verilator lint_off DECLFILENAME
+
+module fme_job_context_checker
+  import fme_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               staged_valid,
+    input logic [EPOCH_W-1:0] staged_epoch,
+    input logic               active_valid,
+    input logic [EPOCH_W-1:0] active_epoch
+);
+
+  // verilator lint_off SYNCASYNCNET
+
+  default clocking checker_clock @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // epochs
+  job_context_epochs_distinct_a :
+  assert property (staged_valid && active_valid |-> staged_epoch != active_epoch)
+  else $error("job: staged epoch %0d equals the active epoch", staged_epoch);
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+// verilator lint_on DECLFILENAME
 `endif

@@ -52,6 +52,8 @@ module fme_job_context_twin
   logic [   EPOCH_W-1:0] twin_active_epoch_q;
   logic                  twin_match_active;
   logic                  twin_match_staged;
+  logic                  twin_bind;
+  logic [   EPOCH_W-1:0] twin_commit_epoch;
   logic                  twin_committed_q    [1<<EPOCH_W];
   cfg_t                  twin_epoch_cfg_q    [1<<EPOCH_W];
   logic [   EPOCH_W-1:0] twin_beat_epoch_q;
@@ -94,6 +96,16 @@ module fme_job_context_twin
   assign twin_retire = ctx_cpl_retire_valid_o && cpl_ctx_retire_ready_i;
   assign twin_match_active = twin_active_valid_q && (twin_beat_epoch_q == twin_active_epoch_q);
   assign twin_match_staged = twin_staged_valid_q && (twin_beat_epoch_q == twin_staged_epoch_q);
+  assign twin_bind = sched_ctx_fire_i && !twin_match_active && twin_match_staged;
+
+  // a commit skips the epoch that is active once this cycle's binding is done
+  always_comb begin
+    twin_commit_epoch = twin_next_epoch_q;
+    if (twin_bind ? (twin_next_epoch_q == twin_staged_epoch_q) :
+        (twin_active_valid_q && twin_next_epoch_q == twin_active_epoch_q)) begin
+      twin_commit_epoch = twin_next_epoch_q + 1'b1;
+    end
+  end
 
   // edit fields, epochs and the configuration committed with each epoch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,17 +136,17 @@ module fme_job_context_twin
           default: ;
         endcase
       end
-      if (sched_ctx_fire_i && !twin_match_active && twin_match_staged) begin
+      if (twin_bind) begin
         twin_active_valid_q <= 1'b1;
         twin_active_epoch_q <= twin_staged_epoch_q;
         twin_staged_valid_q <= 1'b0;
       end
       if (twin_commit) begin
-        twin_next_epoch_q <= twin_next_epoch_q + 1'b1;
+        twin_next_epoch_q <= twin_commit_epoch + 1'b1;
         twin_staged_valid_q <= 1'b1;
-        twin_staged_epoch_q <= twin_next_epoch_q;
-        twin_committed_q[twin_next_epoch_q] <= 1'b1;
-        twin_epoch_cfg_q[twin_next_epoch_q] <= twin_edit_q;
+        twin_staged_epoch_q <= twin_commit_epoch;
+        twin_committed_q[twin_commit_epoch] <= 1'b1;
+        twin_epoch_cfg_q[twin_commit_epoch] <= twin_edit_q;
       end
     end
   end
