@@ -832,6 +832,147 @@ task automatic test_dependency_chain();
         "co-located field not usable after the chain");
 endtask
 
+// epochs predicted from the interface rules
+typedef struct {
+  int next;
+  bit staged_valid;
+  int staged;
+  bit active_valid;
+  int active;
+} epoch_state_t;
+
+function automatic epoch_state_t epoch_after_commit(input epoch_state_t state);
+  int taken;
+  taken = state.next;
+  if (state.active_valid && taken == state.active) begin
+    taken = (taken + 1) % 256;
+  end
+  state.staged_valid = 1'b1;
+  state.staged = taken;
+  state.next = (taken + 1) % 256;
+  return state;
+endfunction
+
+function automatic epoch_state_t epoch_after_bind(input epoch_state_t state);
+  state.active_valid = 1'b1;
+  state.active = state.staged;
+  state.staged_valid = 1'b0;
+  return state;
+endfunction
+
+task automatic expect_epoch(input int ctx_index, input epoch_state_t state, input string what);
+  logic [31:0] expected;
+  expected = 32'(state.active << hdr("FME_EPOCH_ACTIVE_SHIFT"));
+  if (state.staged_valid) begin
+    expected |= 32'(hdr("FME_EPOCH_STAGED_VALID") | (state.staged << hdr("FME_EPOCH_STAGED_SHIFT")));
+  end
+  if (state.active_valid) begin
+    expected |= 32'(hdr("FME_EPOCH_ACTIVE_VALID"));
+  end
+  expect_read(ctx_reg(ctx_index, "FME_EPOCH"), expected, what);
+endtask
+
+task automatic check_bound_config(input slot_t got, input config_t cfg, input int epoch,
+                                  input string what);
+  check_value(32'(got.epoch), 32'(epoch), {what, " epoch"});
+  check_value(32'(got.cfg.width), 32'(cfg.width), {what, " width"});
+  check_value(32'(got.cfg.height), 32'(cfg.height), {what, " height"});
+  check_value(32'(got.cfg.range_x), 32'(cfg.range_x), {what, " range_x"});
+  check_value(32'(got.cfg.range_y), 32'(cfg.range_y), {what, " range_y"});
+  check_value(32'(got.cfg.refs), 32'(cfg.refs), {what, " refs"});
+  check_value(32'(got.cfg.temporal_thr_h), 32'(cfg.thr_h), {what, " thr_h"});
+  check_value(32'(got.cfg.temporal_thr_v), 32'(cfg.thr_v), {what, " thr_v"});
+endtask
+
+// 256 commits over a bound configuration on context 1, with no binding between them
+task automatic test_epoch_wrap();
+  localparam longint unsigned RING1_BASE = 64'h05_8000_0000;
+  localparam int WRAP_COMMITS = 256;
+  epoch_state_t state;
+  config_t cfg_old;
+  config_t cfg_new;
+  descriptor_t d;
+  int skips;
+  int skip_at;
+  int first;
+  logic [31:0] value;
+
+  // context 1 leaves the commit test with epoch 1 staged and none bound
+  state = '{next: 2, staged_valid: 1'b1, staged: 1, active_valid: 1'b0, active: 0};
+  expect_epoch(1, state, "context 1 before the wrap");
+  expect_read(16'(hdr("FME_CPL_COUNT")), 32'd0, "no completion left before the wrap");
+  axil_write(16'(hdr("FME_CTRL")), 32'(hdr("FME_CTRL_ENABLE")));
+  axil_write(ctx_reg(1, "FME_RING_BASE_LO"), 32'(RING1_BASE));
+  axil_write(ctx_reg(1, "FME_RING_BASE_HI"), 32'(RING1_BASE >> 32));
+  axil_write(ctx_reg(1, "FME_RING_SIZE"), 32'd4);
+
+  // bind the old configuration
+  cfg_old = '{width: 128, height: 64, range_x: 16, range_y: 8, refs: 0, thr_h: 5, thr_v: 6};
+  write_config(1, cfg_old);
+  commit_and_wait(1);
+  state = epoch_after_commit(state);
+  d = '{
+      ctx_index: 1,
+      epoch: state.staged,
+      qp: 10,
+      ref_supplied: 2'b00,
+      colmv_supplied: 1'b0,
+      poc: 900,
+      src: 64'h05_0000_0000,
+      ref_luma: '{0, 0},
+      ref_dec: '{0, 0},
+      colmv: 0,
+      out: 64'h05_1000_0000
+  };
+  store_descriptor(RING1_BASE, 0, d);
+  first = picture_cfg.size();
+  axil_write(ctx_reg(1, "FME_RING_TAIL"), 32'd1);
+  wait_completions(1);
+  expect_completion(1, status_ok, 2, 900, "picture under the old configuration");
+  check_bound_config(picture_cfg[first], cfg_old, state.staged, "picture 900");
+  state = epoch_after_bind(state);
+  expect_epoch(1, state, "old configuration bound");
+
+  // Every commit stages an epoch other than the active one. The last of the 256 commits
+  // reaches the active epoch's value again, so it carries the new configuration.
+  cfg_new = '{width: 192, height: 128, range_x: 32, range_y: 16, refs: 1, thr_h: 40, thr_v: 41};
+  skips = 0;
+  skip_at = -1;
+  for (int k = 0; k < WRAP_COMMITS; k++) begin
+    epoch_state_t prior;
+    config_t cfg;
+    cfg = '{width: 64 + 8 * (k % 8), height: 64, range_x: 4 * (k % 4), range_y: 0, refs: k % 3,
+           thr_h: k % 256, thr_v: 7};
+    write_config(1, (k == WRAP_COMMITS - 1) ? cfg_new : cfg);
+    commit_and_wait(1);
+    prior = state;
+    state = epoch_after_commit(state);
+    if (state.staged != prior.next) begin
+      skips++;
+      skip_at = k;
+    end
+    expect_epoch(1, state, $sformatf("commit %0d of the wrap", k));
+    check(state.staged != state.active, $sformatf(
+          "commit %0d stages an epoch other than the active one", k));
+  end
+  check(skips == 1 && skip_at == WRAP_COMMITS - 1,
+        "only the last commit passed over the active epoch");
+
+  // a descriptor given the staged epoch from EPOCH, as fme_submit does, binds the new
+  // configuration
+  axil_read(ctx_reg(1, "FME_EPOCH"), value);
+  d.epoch = int'((value & 32'(hdr("FME_EPOCH_STAGED_MASK"))) >> hdr("FME_EPOCH_STAGED_SHIFT"));
+  d.poc = 901;
+  store_descriptor(RING1_BASE, 1, d);
+  first = picture_cfg.size();
+  axil_write(ctx_reg(1, "FME_RING_TAIL"), 32'd2);
+  wait_completions(1);
+  expect_completion(1, status_ok, 6, 901, "picture under the new configuration");
+  check_bound_config(picture_cfg[first], cfg_new, state.staged, "picture 901");
+  state = epoch_after_bind(state);
+  expect_epoch(1, state, "new configuration bound");
+endtask
+
 initial begin
   status_ok = int'(hdr("FME_STATUS_OK"));
   status_aborted = int'(hdr("FME_STATUS_ABORTED"));
@@ -864,6 +1005,8 @@ initial begin
   test_errors();
   $display("test: dependency chain");
   test_dependency_chain();
+  $display("test: epoch wrap");
+  test_epoch_wrap();
 
   check(copy_dispatch_reads > 0, "a dispatch read a bank while its copy ran");
   $display("%0d dispatch reads during a copy", copy_dispatch_reads);
