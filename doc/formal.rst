@@ -44,7 +44,8 @@ job                        tasks     properties
 ``fme_window_full_ring``   runs,     fill writes of the full-resolution ring
                            rows      drain within a bound
 ``fme_job_context``        epochs,   epoch check, refused descriptors, abort,
-                           binding   configuration bound with the epoch
+                           binding   configuration bound with the epoch, staged
+                                     epoch never the active one
 ``fme_job``                (one)     completion queue and credits, slot table
 ``fme_record_writer``      bursts,   bursts, beats, acknowledgements and notify
                            beats,    beats in order
@@ -68,8 +69,8 @@ task                           method              time (s)  result
 ``fme_skid``                   pdr                 1         PASS
 ``fme_window_full_ring_runs``  pdr                 over 60   not proved
 ``fme_window_full_ring_rows``  pdr                 over 60   not proved
-``fme_job_context_epochs``     scorr, then pdr     24        PASS
-``fme_job_context_binding``    k-induction, k = 3  2         PASS
+``fme_job_context_epochs``     scorr, then pdr     14        PASS
+``fme_job_context_binding``    k-induction, k = 3  3         PASS
 ``fme_job``                    k-induction, k = 8  5         PASS
 ``fme_record_writer_bursts``   k-induction, k = 3  3         PASS
 ``fme_record_writer_beats``    k-induction, k = 3  2         PASS
@@ -137,9 +138,18 @@ every descriptor leaves once, that none runs while an abort is pending, that
 every descriptor read during an abort retires as ABORTED, and that abort done
 comes only with no descriptor held, no read open and no picture in flight.
 The binding task follows one epoch, chosen freely, and asserts that a picture
-with that epoch runs under the configuration committed with it. Both hold for
-at most 256 commits, because 8-bit epochs repeat after that (see the limits
-below). Both tasks leave every configuration field and byte strobe free.
+with that epoch runs under the configuration last committed with it, and that
+the staged epoch never equals the active one. Both tasks hold for any number of
+commits, so the 8-bit epoch count wraps within them, and both leave every
+configuration field and byte strobe free.
+
+The shadow compares the epoch that the context offers at dispatch, which the
+epochs task asserts to be the epoch of the descriptor's first beat. Its commit
+leaves out the skip test in the cycle of a binding, because the next epoch
+then follows the staged one being bound, and the binding task asserts that
+this form agrees with the specification's. In this form the shadow's epoch
+registers correspond one to one to the context's, which signal correspondence
+merges before pdr starts.
 
 ``fme_job`` is proved with one context, pictures of at most 2x2 CTUs
 (maximum size 128x128) and the pipeline's inputs free. The memory returns two
@@ -217,12 +227,6 @@ Limits
   generator varies.
 - ``fme_job`` is proved with one context only, and the order of completion
   entries is checked in simulation only.
-- The epoch proofs assume at most 256 commits. With more, an epoch value
-  repeats: if the active epoch ``E`` stays bound while 256 further commits are
-  made, the staged epoch becomes ``E`` again, and a descriptor written with
-  ``E`` for the new configuration matches the active epoch first and runs
-  under the old one. This was found by reasoning and is not checked by any
-  test.
 - A reader that reads the full-resolution ring without an idle cycle holds its
   fill writes back without bound. The motion search leaves an idle cycle after
   every 22 reads.

@@ -1,6 +1,6 @@
 # epochs: unbounded proof by abc pdr after signal correspondence
 # binding: k-induction of depth 3, with lemmas on the context's bank roles
-# Both hold for at most 256 commits, with every field and strobe free.
+# Both hold for any number of commits, with every field and strobe free.
 [tasks]
 epochs
 binding

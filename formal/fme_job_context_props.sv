@@ -34,8 +34,6 @@ module fme_job_context_props
     input logic [EPOCH_W-1:0] track_epoch_i
 );
 
-  localparam int CommitW = EPOCH_W + 1;
-
   logic                       rst_n;
   logic                       ctx_reg_req_ready_o;
   logic                       ctx_reg_rsp_valid_o;
@@ -70,8 +68,11 @@ module fme_job_context_props
   logic                       abort_write;
 
   // epoch model
-  logic      [   CommitW-1:0] commits_q;
   logic      [   EPOCH_W-1:0] next_epoch_q;
+  logic                       bind_staged;
+  logic                       commit_skip_bound;
+  logic                       commit_skip;
+  logic      [   EPOCH_W-1:0] commit_epoch;
   logic                       staged_valid_q;
   logic      [   EPOCH_W-1:0] staged_epoch_q;
   logic                       active_valid_q;
@@ -191,10 +192,6 @@ module fme_job_context_props
           assume ((reg_ctx_req_wdata_i & 32'h0000_fefe) == '0);
         end
       end
-      // epochs are distinct while fewer than 256 commits have been made
-      if (commits_q == CommitW'(1 << EPOCH_W) - 1'b1) begin
-        assume (!(write_fire && reg_ctx_req_offset_i == CTX_COMMIT));
-      end
     end
   end
 
@@ -240,9 +237,20 @@ module fme_job_context_props
   end
 
   // Epochs as the specification gives them. A commit in the cycle of a dispatch is not
-  // seen by that dispatch, and it wins the staged role.
-  assign match_active = active_valid_q && (beat_epoch_q == active_epoch_q);
-  assign match_staged = staged_valid_q && (beat_epoch_q == staged_epoch_q);
+  // seen by that dispatch, and it wins the staged role. It skips the epoch that is active
+  // once that dispatch has bound. The shadow matches the epoch offered at dispatch, which
+  // the first assertion ties to the epoch of the descriptor's beat.
+  assign match_active = active_valid_q && (ctx_sched_desc_o.epoch == active_epoch_q);
+  assign match_staged = staged_valid_q && (ctx_sched_desc_o.epoch == staged_epoch_q);
+  assign bind_staged = sched_ctx_fire_i && !match_active && match_staged;
+  assign commit_skip_bound = bind_staged ? (next_epoch_q == staged_epoch_q) :
+      (active_valid_q && next_epoch_q == active_epoch_q);
+
+  // The shadow drops the skip test in the cycle of a binding, where the next epoch always
+  // follows the staged one, and the binding task proves the two tests agree. In this form
+  // the epoch registers of shadow and context correspond one to one.
+  assign commit_skip = !bind_staged && active_valid_q && (next_epoch_q == active_epoch_q);
+  assign commit_epoch = commit_skip ? next_epoch_q + 1'b1 : next_epoch_q;
 
   // the followed epoch is chosen in the reset cycle and kept
   always @(posedge clk) begin
@@ -253,7 +261,6 @@ module fme_job_context_props
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      commits_q       <= '0;
       next_epoch_q    <= '0;
       staged_valid_q  <= 1'b0;
       staged_epoch_q  <= '0;
@@ -261,17 +268,16 @@ module fme_job_context_props
       active_epoch_q  <= '0;
       tracked_valid_q <= 1'b0;
     end else begin
-      if (sched_ctx_fire_i && !match_active && match_staged) begin
+      if (bind_staged) begin
         active_valid_q <= 1'b1;
         active_epoch_q <= staged_epoch_q;
         staged_valid_q <= 1'b0;
       end
       if (commit_valid) begin
-        commits_q      <= commits_q + 1'b1;
-        next_epoch_q   <= next_epoch_q + 1'b1;
+        next_epoch_q   <= commit_epoch + 1'b1;
         staged_valid_q <= 1'b1;
-        staged_epoch_q <= next_epoch_q;
-        if (next_epoch_q == track_epoch_q) begin
+        staged_epoch_q <= commit_epoch;
+        if (commit_epoch == track_epoch_q) begin
           tracked_valid_q <= 1'b1;
           tracked_cfg_q   <= edit_q;
         end
@@ -331,14 +337,11 @@ module fme_job_context_props
         assert (!staged_valid_q || u_context.staged_epoch_q == staged_epoch_q);
         assert (!active_valid_q || u_context.active_epoch_q == active_epoch_q);
         assert (u_context.edit_cfg_q == edit_q);
-        assert (tracked_valid_q == (commits_q > CommitW'(track_epoch_q)));
-        assert (commits_q[EPOCH_W-1:0] == next_epoch_q && !commits_q[EPOCH_W]);
         if (staged_valid_q) begin
-          assert (staged_epoch_q + 1'b1 == next_epoch_q && commits_q != '0);
+          assert (staged_epoch_q + 1'b1 == next_epoch_q);
         end
-        if (active_valid_q) begin
-          assert (CommitW'(active_epoch_q) < commits_q);
-          assert (!staged_valid_q || active_epoch_q != staged_epoch_q);
+        if (active_valid_q && staged_valid_q) begin
+          assert (active_epoch_q != staged_epoch_q);
         end
         if (staged_valid_q && staged_epoch_q == track_epoch_q) begin
           assert (tracked_valid_q);
@@ -354,6 +357,15 @@ module fme_job_context_props
         assert (u_context.desc_valid_q == desc_held_q);
         if (desc_held_q || beat_second_q) begin
           assert (beat_seen_q);
+        end
+      end
+
+      // the shadow's skip test is the specification's, and the staged epoch never equals
+      // the active one
+      if (CHECK_BINDING) begin
+        assert (commit_skip == commit_skip_bound);
+        if (u_context.staged_valid_q && u_context.active_valid_q) begin
+          assert (u_context.staged_epoch_q != u_context.active_epoch_q);
         end
       end
 
