@@ -265,7 +265,10 @@ A valid commit copies the edit fields into the new staged slot in the same
 cycle and starts the copy of the 52 edit rows into it, one row a cycle. The
 edit bank keeps its contents, so software edits on top of what it committed.
 A binding in the commit cycle makes the old staged slot active, and the copy
-then targets the old active slot. The copy skips the cycle of a dispatch read
+then targets the old active slot. The commit takes the next epoch, or the
+value after it when the next epoch equals the active one and no binding falls
+in the same cycle. A binding needs no such test, because the next epoch always
+follows the staged epoch that it makes active. The copy skips the cycle of a dispatch read
 of its context and the cycle after it, so the RAM output is held until
 dispatch has taken the row. While the copy runs, a dispatch that reads the
 slot under copy takes the row from the edit bank, which equals the slot's

@@ -28,6 +28,7 @@ picture completes with status OK                 quick_testsrc, every case   ``c
 abort of queued and running pictures (ABORTED)   abort_queued, regs          ``cov_status_aborted``,
                                                                              ``cov_abort_done``
 epoch matching neither bank (EPOCH_ERROR)        retune_queued, regs         ``cov_status_epoch_error``
+256 commits over a bound configuration           regs                        none
 malformed descriptor (DESC_ERROR)                malformed_skip, regs        ``cov_status_desc_error``
 descriptor read error (DESC_READ)                regs                        ``cov_status_desc_read``,
                                                                              ``cov_read_error_descriptor``

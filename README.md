@@ -208,10 +208,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   row given at dispatch are checked in simulation only. The AXI manager's read
   proof bounds the bursts on the bus but not the requests held in its client
   buffers. Proofs start from reset only.
-- Epochs are 8 bits. A configuration that stays active through 256 further
-  commits lets the staged epoch take its value again, so a descriptor meant
-  for the new configuration would run under the old one. Found by reasoning,
-  not tested.
+- Epochs are 8 bits. A commit skips the active epoch, so the staged epoch
+  never takes the active one's value, but an epoch that is neither staged nor
+  active comes back after 255 or more further commits. A descriptor written
+  with it before those commits then matches the later configuration instead of
+  retiring with EPOCH_ERROR. Found by reasoning, not tested.
 - A reader of the full-resolution ring that never leaves an idle cycle holds
   fill writes back without bound. The motion search always leaves one, which
   the formal proof relies on.
