@@ -80,17 +80,17 @@ model in every top-level case.
 Runs outside the case list
 --------------------------
 
-====================================  ===========================================
-run in ``make test``                  what it adds
-====================================  ===========================================
-small-quick_testsrc-irq               host waits on ``irq``, notify ready 30%
-large-pan_testsrc-reset               reset asserted at cycle 3000, in mid-picture
-large-read_error_dependent-error-data junk read data on the failed read
-large-quick_testsrc-random-state      random power-up state of every flop
-event-large-quick_testsrc             the event simulator
-perf-large-pan_edges,                 sustained cycles per CTU and true
-perf-small-pan_edges                  displacement share
-====================================  ===========================================
+======================================  ===========================================
+run in ``make test``                    what it adds
+======================================  ===========================================
+small-quick_testsrc-irq                 host waits on ``irq``, notify ready 30%
+large-pan_testsrc-reset                 reset asserted at cycle 3000, in mid-picture
+large-read_error_dependent-error-data   junk read data on the failed read
+large-quick_testsrc-random-state        random power-up state of every flop
+event-large-quick_testsrc               the event simulator
+perf-large-pan_edges,                   sustained cycles per CTU and true
+perf-small-pan_edges                    displacement share
+======================================  ===========================================
 
 Cover points
 ------------
