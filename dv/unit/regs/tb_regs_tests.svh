@@ -1005,6 +1005,14 @@ initial begin
   test_errors();
   $display("test: dependency chain");
   test_dependency_chain();
+  $display("test: table reads during a copy");
+  test_copy_reads();
+  $display("test: register port during a copy");
+  test_copy_port_hold();
+  $display("test: binding and a second commit during a copy");
+  test_copy_binding();
+  $display("test: clears against delayed events");
+  test_event_races();
   $display("test: epoch wrap");
   test_epoch_wrap();
 
