@@ -102,17 +102,23 @@ module fme_job_context
 
   // edit table
   logic [TABLE_LANES-1:0][7:0] edit_table_q[QP_COUNT];
-  logic [QP_W-1:0] edit_index;
-  qp_row_t edit_row;
+  qp_row_t req_row;
+  logic [QP_W-1:0] copy_index;
+  qp_row_t copy_row;
   logic [TABLE_LANES-1:0] edit_lane_write;
 
   // post-commit copy
   logic copy_busy_q;
   logic [QP_W-1:0] copy_row_q;
   logic copy_slot_q;
+  logic [QP_COUNT-1:0] copied_q;
+  logic copy_port_free;
+  logic copy_step;
   logic copy_write;
   logic copy_row_last;
   logic sched_fire_q;
+  logic save_needed;
+  logic save_fire;
 
   // table RAM and the dispatch row
   logic ram_en;
@@ -129,7 +135,8 @@ module fme_job_context
   logic req_table_row_ok;
   logic [QP_W-1:0] req_qp;
   logic req_lambda;
-  logic req_edit_write;
+  logic req_table_write;
+  logic req_commit;
   logic [REG_DATA_W-1:0] req_old;
   logic [REG_DATA_W-1:0] req_merged;
   logic [REG_DATA_W-1:0] read_data;
@@ -186,22 +193,23 @@ module fme_job_context
   assign req_qp = reg_ctx_req_offset_i[8:3];
   assign req_lambda = reg_ctx_req_offset_i[2];
   assign req_table_row_ok = req_table && (req_qp <= QP_W'(QP_MAX));
-  assign req_edit_write = req_write && ((reg_ctx_req_offset_i == CTX_CFG_SIZE) ||
-                                        (reg_ctx_req_offset_i == CTX_CFG_SEARCH) ||
-                                        (reg_ctx_req_offset_i == CTX_CFG_TEMPORAL) ||
-                                        (reg_ctx_req_offset_i == CTX_COMMIT));
+  assign req_table_write = req_write && req_table_row_ok;
+  assign req_commit = req_write && (reg_ctx_req_offset_i == CTX_COMMIT);
 
-  // Table and edit-field accesses wait for the copy. Register accesses never reach the
-  // RAM, so dispatch has its port to itself.
-  assign ctx_reg_req_ready_o = !(copy_busy_q && (req_table || req_edit_write));
+  // Only a commit waits for the copy. A table write to a row the copy has not reached
+  // first saves that row's committed value into the RAM, so it waits while dispatch
+  // holds the RAM port.
+  assign save_needed = copy_busy_q && req_table_write && !copied_q[req_qp];
+  assign ctx_reg_req_ready_o = !(copy_busy_q && req_commit) && !(save_needed && !copy_port_free);
   assign req_fire = reg_ctx_req_valid_i && ctx_reg_req_ready_o;
+  assign save_fire = req_fire && save_needed;
 
   // register read values
   always_comb begin
     read_data = '0;
     if (req_table_row_ok) begin
-      read_data = req_lambda ? REG_DATA_W'(edit_row.lambda) :
-          {edit_row.thr_flat, edit_row.thr_homogeneous};
+      read_data = req_lambda ? REG_DATA_W'(req_row.lambda) :
+          {req_row.thr_flat, req_row.thr_homogeneous};
     end else begin
       unique case (reg_ctx_req_offset_i)
         CTX_RING_BASE_LO: read_data = {ring_base_q[31:6], 6'b0};
@@ -334,12 +342,13 @@ module fme_job_context
   end
 
   // edit table, byte lanes written by registers
-  // One row multiplexer serves the register port, the copy and a dispatch read of the
-  // bank under copy, because register table accesses wait while the copy runs. Such a
-  // dispatch read takes the row in the cycle after the pick, when the copy is paused,
-  // which keeps the pick out of the multiplexer select.
-  assign edit_index = !copy_busy_q ? req_qp : sched_from_edit_q ? desc_q.qp : copy_row_q;
-  assign edit_row   = edit_table_q[edit_index];
+  // The register port has a row multiplexer of its own, which also gives the row a first
+  // write saves. The other serves the copy and a dispatch read of a row not yet copied,
+  // taken in the cycle after the pick while the copy is paused, which keeps the pick out
+  // of its select.
+  assign req_row    = edit_table_q[req_qp];
+  assign copy_index = sched_from_edit_q ? desc_q.qp : copy_row_q;
+  assign copy_row   = edit_table_q[copy_index];
 
   always_comb begin
     edit_lane_write = '0;
@@ -360,15 +369,19 @@ module fme_job_context
   // The copy pauses while the context is checked for dispatch and in the cycle after a
   // pick, so the RAM output stays put until dispatch has taken the row, whatever the
   // macro does on a write. A check without a pick lasts at most one round of the
-  // dispatch arbiter.
+  // dispatch arbiter. A saving table write takes the port from the copy for its cycle,
+  // and the copy then steps over the saved row without writing it.
+  assign copy_port_free = !sched_ctx_check_i && !sched_fire_q;
   assign copy_row_last = (copy_row_q == QP_W'(QP_MAX));
-  assign copy_write = copy_busy_q && !sched_ctx_check_i && !sched_fire_q;
+  assign copy_step = copy_busy_q && copy_port_free && !save_fire;
+  assign copy_write = copy_step && !copied_q[copy_row_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_busy_q  <= 1'b0;
       copy_row_q   <= '0;
       copy_slot_q  <= 1'b0;
+      copied_q     <= '0;
       sched_fire_q <= 1'b0;
     end else begin
       sched_fire_q <= sched_ctx_fire_i;
@@ -376,24 +389,32 @@ module fme_job_context
         copy_busy_q <= 1'b1;
         copy_row_q  <= '0;
         copy_slot_q <= commit_slot;
-      end else if (copy_write) begin
-        copy_row_q <= copy_row_q + 1'b1;
-        if (copy_row_last) begin
-          copy_busy_q <= 1'b0;
+        copied_q    <= '0;
+      end else begin
+        if (copy_step) begin
+          copy_row_q <= copy_row_q + 1'b1;
+          copied_q[copy_row_q] <= 1'b1;
+          if (copy_row_last) begin
+            copy_busy_q <= 1'b0;
+          end
+        end
+        if (save_fire) begin
+          copied_q[req_qp] <= 1'b1;
         end
       end
     end
   end
 
-  // table RAM port: dispatch reads, copy writes
+  // table RAM port: dispatch reads, copy and save writes
   // The port is steered by the dispatch check rather than the pick, to keep the
   // arbiter off the macro's pins. A check that is not picked reads a row nobody takes.
-  // Until its copy ends, a slot's rows are read from the edit table, which equals it
-  // then.
-  assign sched_from_edit = copy_busy_q && (sched_slot == copy_slot_q);
-  assign ram_en = (sched_ctx_check_i && !sched_from_edit) || copy_write;
+  // A row of the slot under copy that is not yet copied is read from the edit table,
+  // which still holds it, because a write to such a row saves it first.
+  assign sched_from_edit = copy_busy_q && (sched_slot == copy_slot_q) && !copied_q[desc_q.qp];
+  assign ram_en = (sched_ctx_check_i && !sched_from_edit) || copy_write || save_fire;
   assign ram_we = !sched_ctx_check_i;
-  assign ram_addr = sched_ctx_check_i ? {sched_slot, desc_q.qp} : {copy_slot_q, copy_row_q};
+  assign ram_addr = sched_ctx_check_i ? {sched_slot, desc_q.qp} :
+      save_fire ? {copy_slot_q, req_qp} : {copy_slot_q, copy_row_q};
 
   fme_ram_sp #(
       .DEPTH (TABLE_DEPTH),
@@ -404,7 +425,7 @@ module fme_job_context
       .ram_en_i   (ram_en),
       .ram_we_i   (ram_we),
       .ram_addr_i (ram_addr),
-      .ram_wdata_i(edit_row),
+      .ram_wdata_i(save_fire ? req_row : copy_row),
       .ram_rdata_o(ram_rdata)
   );
 
@@ -416,7 +437,7 @@ module fme_job_context
     end
   end
 
-  assign ctx_sched_qp_row_o = sched_from_edit_q ? edit_row : ram_rdata;
+  assign ctx_sched_qp_row_o = sched_from_edit_q ? copy_row : ram_rdata;
 
   // ring pointers, doorbell and fetch address
   assign ring_wrap = (ring_head_q + 1'b1) >= ring_size_q;
