@@ -183,9 +183,13 @@ next value equals the active epoch skips it and takes the value after, so the
 staged epoch never equals the active one. The bank that leaves the staged or
 idle role becomes the new edit bank and is loaded with a copy of the committed
 bank, 52 table rows and the fields, so software edits on top of what it
-committed. Register
-writes to the context's edit bank wait (no ``bvalid``) until the copy ends.
-A second commit before binding replaces the staged configuration with a new
+committed. The copy takes 52 cycles, plus the cycles in which its context is
+checked or picked for dispatch. Reads and writes of the edit bank go ahead
+while it runs, and a table write waits only while its context is checked or
+picked for dispatch. A COMMIT to a context whose copy runs is held until the
+copy ends. The port takes one request at a time, so every register access
+behind that COMMIT, of any context, waits as well. A second commit before
+binding replaces the staged configuration with a new
 epoch. A rejected commit changes nothing and sets bit 2 of CTX_STATUS and bit
 3 of IRQ_STATUS. A commit is valid when width and height are multiples of 8
 between 64 and the build's maximum, ``range_x`` is a multiple of 4 up to 128,
@@ -227,6 +231,10 @@ other cost     largest delay, against the reference run, of a CTU of        0
                another context that starts in the reference run before
                that first CTU
 =============  ===========================================================  =====
+
+These figures hold for a retune with one commit. A second commit during the
+copy of the first holds the register port, as stated above, and is outside
+them.
 
 Descriptor
 ----------
@@ -434,7 +442,11 @@ cycle after that, when the job unit applies it. A CTU retires
 in the cycle in which the record writer reports to the job unit that its last
 write is acknowledged, a few cycles after the write response of its last
 record burst. Dispatch checks happen in the select cycle of the dispatch
-pipeline (Microarchitecture, section Dispatch).
+pipeline (Microarchitecture, section Dispatch). The job unit passes a retired
+CTU and a posted error completion to the register file one cycle later, so
+CNT_CTUS and bit 1 of IRQ_STATUS take the event in the cycle after the CTU
+retires or the completion enters the queue. In the table below, that later
+cycle is the cycle of the event at the register file.
 
 ====================================================  =========================
 case                                                  outcome
@@ -448,7 +460,15 @@ second commit before binding                          new epoch replaces the
 commit in the cycle of a binding                      the commit compares its
                                                       next value with the
                                                       epoch being bound
-table or field write during the post-commit copy      write waits for the copy
+table or field write during the post-commit copy      the write goes ahead and
+                                                      the copy keeps the
+                                                      committed row
+table read during the post-commit copy                returns the edit row
+                                                      without waiting
+COMMIT during the post-commit copy                    held until the copy
+                                                      ends, with every
+                                                      register access behind
+                                                      it
 table write in the cycle of a dispatch read           the dispatch reads first
 doorbell in the cycle of an abort                     the abort takes the
                                                       older tail, the new tail
@@ -462,6 +482,13 @@ notify stall while write responses arrive             responses are counted,
 register read and write in the same cycle             both proceed, the read
                                                       returns the old value
 W1C write and a new event on the same bit             the bit stays set
+W1C of IRQ_STATUS bit 1 as an error is posted         the bit and ``irq`` are
+                                                      low for one cycle, then
+                                                      set by the event
+CNT_CLEAR in the cycle of a counter event             the clear wins and the
+                                                      event is not counted
+CNT_CLEAR in the cycle a CTU retires                  the CTU is counted
+                                                      after the clear
 ring register write while the ring is busy            undefined, software must
                                                       not do it
 ====================================================  =========================
