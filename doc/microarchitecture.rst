@@ -161,7 +161,10 @@ IRQ_STATUS bit 0 is not stored. It is the completion queue's valid, so it
 cannot be cleared by software. It is taken through a register
 (``cpl_valid_q``), one cycle behind the queue. An event in the cycle of a W1C
 write keeps its bit set because the event assignment follows the clear. A
-write to CNT_CLEAR wins over a counter event in the same cycle. ``irq`` is a
+write to CNT_CLEAR wins over a counter event in the same cycle. The CTU-done
+and error pulses come from flops in the job unit, one cycle after the CTU
+retires or the completion is posted, so a W1C of bit 1 in the posting cycle
+clears the bit for one cycle before the pulse sets it. ``irq`` is a
 combinational function of the register file's flops, and the top level gates
 it, like every handshake output of both AXI ports and the notify port, with
 the synchronized reset.
@@ -188,8 +191,10 @@ module                 role
 A register request is taken into a holding register (``job_reg_req_ready``
 is low while it is full) and decoded by context region in the next cycle. An
 address past the last context of the build is acknowledged at once and reads
-as 0. The addressed context accepts the request in that cycle unless a
-post-commit copy holds it back, and answers one cycle after it accepts. The
+as 0. The addressed context accepts the request in that cycle, and answers one
+cycle after it accepts, unless the request is a COMMIT during the context's
+post-commit copy or a table write that must save a row while dispatch holds
+the table RAM (section Banks and the per-QP table). The
 completion-error and CTU-done pulses to the register file leave through
 flops, one cycle after the event, so no path runs through the unit from an
 input to an output.
@@ -270,11 +275,25 @@ value after it when the next epoch equals the active one and no binding falls
 in the same cycle. A binding needs no such test, because the next epoch always
 follows the staged epoch that it makes active. The copy skips the cycle of a dispatch read
 of its context and the cycle after it, so the RAM output is held until
-dispatch has taken the row. While the copy runs, a dispatch that reads the
-slot under copy takes the row from the edit bank, which equals the slot's
-final contents because table and edit-field writes wait for the copy. A
-multiplexer over the edit rows serves the register port, the copy and such a
-dispatch read.
+dispatch has taken the row.
+
+Register reads and writes of the edit bank go ahead during the copy, and only
+a COMMIT waits for it to end. The fields are already in the staged slot. A
+52-bit mask (``copied_q``) marks the rows the copy has written. A table write
+to a row not yet marked first writes that row's committed value from the
+edit flops into the RAM, in the cycle the new value enters the flops, and
+marks it. The copy steps over marked rows without writing them. Such a save
+uses the RAM port, so the write waits while its context is checked for
+dispatch and in the cycle after a pick, and the copy pauses for the save's
+cycle. A dispatch that reads the slot under copy takes an unmarked row from
+the edit bank, which still holds the committed value, and a marked row from
+the RAM. Two multiplexers over the edit rows serve the register port (reads
+and saves) and the copy (copy writes and such dispatch reads).
+
+A COMMIT during the copy is held in the job unit's request register, so the
+register port takes nothing else until the copy ends. Software that commits
+twice within 52 cycles therefore delays the register accesses of every
+context.
 
 Slots and completion
 ^^^^^^^^^^^^^^^^^^^^
@@ -299,6 +318,8 @@ storage            kind                  size              contents
                    per context                             tables, per context
 ``edit_table_q``   flops                 52 x 48           edit table, per
                                                            context
+``copied_q``       flops                 52                rows already copied,
+                                                           per context
 ``edit_cfg_q``,    flops                 3 x 57            configuration fields,
 ``slot_cfg_q``                                             per context
 ``desc_q``         flops                 329               held descriptor, per
@@ -1066,7 +1087,7 @@ hold more than nine tenths of the bits in both builds.
 =============================  ================  ===============  ===============  ==========  ==========
 storage                        wrapper           large            small            large bits  small bits
 =============================  ================  ===============  ===============  ==========  ==========
-per-QP tables (``u_table``)    ``fme_ram_sp``    48 x 156 x 8     24 x 156 x 8     59,904      29,952
+per-QP tables (``u_table``)    ``fme_ram_sp``    8 x 128 x 48     4 x 128 x 48     49,152      24,576
 source buffer, motion copy     ``fme_ram_1r1w``  4 x 192 x 160    4 x 192 x 160    122,880     122,880
 source buffer, analysis copy   ``fme_ram_1r1w``  4 x 192 x 160    4 x 192 x 160    122,880     122,880
 full-resolution rings          ``fme_ram_sp``    16 x 6000 x 160  16 x 3000 x 160  15,360,000  7,680,000
@@ -1075,7 +1096,8 @@ decimated rings                ``fme_ram_sp``    24 x 240 x 160   24 x 120 x 160
 direction block histograms     ``fme_ram_1r1w``  1 x 8 x 627      1 x 8 x 627      5,016       5,016
 motion vector line             ``fme_ram_sp``    1 x 60 x 320     1 x 30 x 320     19,200      9,600
 refinement partial sums        ``fme_ram_1r1w``  1 x 49 x 214     1 x 49 x 214     10,486      10,486
-total                                                                              16,644,622  8,464,270
+result store (``u_store``)     ``fme_ram_1r1w``  1 x 90 x 430     1 x 90 x 430     38,700      38,700
+total                                                                              16,672,570  8,497,594
 =============================  ================  ===============  ===============  ==========  ==========
 
 RAM macros
@@ -1106,21 +1128,21 @@ read data where the cells give none. The RAM checkers keep a shadow copy of
 every word written and compare each read with it, for mapped and flop arrays
 alike.
 
-The table gives the cell of each array and the tiles of one instance as rows
-x columns, then the macros of all its instances. The per-QP tables stay as
-flops in both builds. In the large build, synthesis removes the third column
-of the refinement partial sums (bits 92 to 137), which is never read there, so
-8 of its 10 macros remain.
+Every array of the Storage table is above 4,096 bits, so all of them are
+built from macros, the per-QP tables and the result store included. Which cell
+an array takes, and how many tiles, follows from the wrappers' rule above and
+changes with it, so the macro counts are taken from the synthesis report.
+``make synth`` reported the counts below. In the large build, synthesis removes
+the macros of the third column of the refinement partial sums (bits 92 to
+137), which is never read there.
 
-=============================  ======================  ======  ======  ======================  ======  ======
-array                          cell, large             tiles   macros  cell, small             tiles   macros
-=============================  ======================  ======  ======  ======================  ======  ======
-source buffer, both copies     ``fakeregfile_128x64``  2 x 3   48      ``fakeregfile_128x64``  2 x 3   48
-full-resolution rings          ``fakeram7_256x32``     24 x 5  1,920   ``fakeram7_256x32``     12 x 5  960
-full-resolution write buffers  ``fakeregfile_32x46``   2 x 4   16      ``fakeregfile_32x46``   2 x 4   16
-decimated rings                ``fakeram7_256x32``     1 x 5   120     ``fakeram7_64x21``      2 x 8   384
-direction block histograms     ``fakeregfile_32x46``   1 x 14  14      ``fakeregfile_32x46``   1 x 14  14
-motion vector line             ``fakeram7_64x25``      1 x 13  13      ``fakeram7_64x25``      1 x 13  13
-refinement partial sums        ``fakeregfile_32x46``   2 x 5   10      ``fakeregfile_32x46``   2 x 5   10
-total                                                          2,141                                   1,445
-=============================  ======================  ======  ======  ======================  ======  ======
+========================  ===========  ===========
+cell                      large build  small build
+========================  ===========  ===========
+``fakeram7_256x32``       2,040        960
+``fakeram7_64x21``        0            384
+``fakeram7_64x25``        45           29
+``fakeregfile_128x64``    55           55
+``fakeregfile_32x46``     38           40
+total                     2,178        1,468
+========================  ===========  ===========

@@ -68,6 +68,9 @@ doorbell while an abort is pending               doorbell_in_abort           ``c
 W1C write and a new event on the same bit        same_cycle_registers        ``cov_w1c_with_event``
 table write in the cycle of a dispatch read      commit_at_dispatch          ``cov_table_write_at_dispatch_read``
 partial register write strobes                   same_cycle_registers, regs  ``cov_partial_strobe``
+table reads and writes during a copy             regs                        none
+binding and a second COMMIT during a copy        regs                        none
+CNT_CLEAR or W1C against a delayed event         regs                        none
 ===============================================  ==========================  ====================================
 
 Features that every case exercises are checked by assertions rather than by a
