@@ -112,6 +112,7 @@ module fme_job_context
   logic [QP_W-1:0] copy_row_q;
   logic copy_slot_q;
   logic [QP_COUNT-1:0] copied_q;
+  logic [(1<<QP_W)-1:0] copied_wide;
   logic copy_port_free;
   logic copy_step;
   logic copy_write;
@@ -199,7 +200,8 @@ module fme_job_context
   // Only a commit waits for the copy. A table write to a row the copy has not reached
   // first saves that row's committed value into the RAM, so it waits while dispatch
   // holds the RAM port.
-  assign save_needed = copy_busy_q && req_table_write && !copied_q[req_qp];
+  assign copied_wide = (1 << QP_W)'(copied_q);
+  assign save_needed = copy_busy_q && req_table_write && !copied_wide[req_qp];
   assign ctx_reg_req_ready_o = !(copy_busy_q && req_commit) && !(save_needed && !copy_port_free);
   assign req_fire = reg_ctx_req_valid_i && ctx_reg_req_ready_o;
   assign save_fire = req_fire && save_needed;
@@ -374,7 +376,7 @@ module fme_job_context
   assign copy_port_free = !sched_ctx_check_i && !sched_fire_q;
   assign copy_row_last = (copy_row_q == QP_W'(QP_MAX));
   assign copy_step = copy_busy_q && copy_port_free && !save_fire;
-  assign copy_write = copy_step && !copied_q[copy_row_q];
+  assign copy_write = copy_step && !copied_wide[copy_row_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,7 +412,8 @@ module fme_job_context
   // arbiter off the macro's pins. A check that is not picked reads a row nobody takes.
   // A row of the slot under copy that is not yet copied is read from the edit table,
   // which still holds it, because a write to such a row saves it first.
-  assign sched_from_edit = copy_busy_q && (sched_slot == copy_slot_q) && !copied_q[desc_q.qp];
+  assign sched_from_edit = copy_busy_q && (sched_slot == copy_slot_q) &&
+      !copied_wide[desc_q.qp];
   assign ram_en = (sched_ctx_check_i && !sched_from_edit) || copy_write || save_fire;
   assign ram_we = !sched_ctx_check_i;
   assign ram_addr = sched_ctx_check_i ? {sched_slot, desc_q.qp} :
