@@ -148,8 +148,10 @@ The architecture changes made during closure were reviewed in the same way,
 from the requirements and the plan alone: the RAM wrappers and the macros
 behind them, the per-QP tables split into an edit bank in flops and one RAM
 per context, the registered unit boundaries, and the temporal classifier's
-result store. The fixes in rows 16 to 19 are proposed and not yet made, and
-the tests they name are still to be written.
+result store. Rows 16, 17 and 19 were then checked against the RTL by
+directed tests in the register unit testbench, with expected values from the
+specification. The RTL had the fault of row 17, which is fixed, and not those
+of rows 16 and 19. Row 18 is corrected in the microarchitecture.
 
 .. list-table::
    :header-rows: 1
@@ -170,13 +172,18 @@ the tests they name are still to be written.
        to row 51. In the same way, a QP_THR read during a copy meets the
        copy on the one multiplexer over the edit rows.
      - medium
-     - COMMIT waits for the copy, and table reads get a multiplexer of their
-       own or wait as well. The plan and the specification's table of
-       requests that meet say which requests wait.
-     - Register unit test with a held descriptor of the next epoch, a
-       binding at copy row 10 and a second commit at row 20, checking every
-       QP row given at dispatch under the bound epoch, and a QP_THR read in
-       every cycle of a copy.
+     - Not in the RTL, which held COMMIT, table reads and all edit-bank
+       writes during the copy, so the second commit waited for it. Since the
+       fix of row 17 only COMMIT waits, and table reads have a row
+       multiplexer of their own. The specification's table of requests that
+       meet says which requests wait.
+     - ``make -C dv unit-regs``: the binding test (held descriptor of the
+       next epoch, binding at copy row 10, second commit sent at row 18,
+       every QP row given under the bound epoch checked) passed before and
+       after the fix, and fails, rows 23 to 51 undefined, on a copy of the
+       old RTL that lets COMMIT through during the copy. The table read test
+       starts reads at six cycle offsets into a copy and checks their
+       values.
    * - 17
      - Context 2 commits and then writes one QP_THR row, which waits without
        ``bvalid`` for the copy (52 rows and two skipped cycles for the one
@@ -188,15 +195,23 @@ the tests they name are still to be written.
        read, the EPOCH read of a submit to context 2 delays context 5 in the
        same way.
      - medium
-     - Table and field writes go ahead during the copy. The fields are
-       already in the staged slot, and a write to a row the copy has not
-       reached first writes that row's old value into the RAM in the same
-       cycle (a 52-bit mask of copied rows), waiting only for a dispatch read
-       of the RAM. Only COMMIT waits, and the specification states that a
-       second commit within a copy delays other contexts' register accesses.
-     - ``make -C dv timing`` with this host sequence, other cost 0. The
-       reconfiguration figures in the README predate the table split and
-       have to be measured again.
+     - In the RTL. After a commit of one context, a write to another context
+       was answered 47 cycles late (55 cycles against 8 in the reference
+       sequence), and table reads during a copy took up to 53 cycles against
+       4. Fixed as proposed: table and field writes and table reads go ahead
+       during the copy, a 52-bit mask marks the copied rows, and a write to
+       a row not yet copied first saves its committed value into the RAM,
+       waiting only while its context is checked or picked for dispatch.
+       Only COMMIT waits, and the specification states that a second commit
+       within a copy delays every context's register accesses.
+     - ``make -C dv unit-regs``: the port test (commit, table write and a
+       write to another context, against the same sequence with an unmapped
+       offset in place of the commit) answers both writes in the reference
+       cycles, table reads take 4 cycles, and the binding test's writes
+       during the second copy fail on a copy of the RTL without the save.
+       ``make -C dv timing`` measured the reconfiguration cost again at both
+       builds, with the figures of the README (own 0 and -32 cycles, other
+       0). No top-level case runs this host sequence.
    * - 18
      - The Storage section was not updated. It lists the per-QP tables as
        48 x 156 x 8 and says they stay as flops, while the plan places one
@@ -207,11 +222,15 @@ the tests they name are still to be written.
        1,445 (4 ``fakeram7_64x25`` per table, 7 ``fakeregfile_128x64`` for
        the store).
      - low
-     - Correct both tables and drop the sentence that keeps the tables in
-       flops. The design needs no change.
-     - The macro counts that the README gives from ``make synth`` (2,178
-       and 1,468) match, once the two macros of the refinement partial sums
-       that synthesis removes in the large build are taken off.
+     - Corrected. The Storage table gives the per-QP tables as 8 x 128 x 48
+       (4 in the small build) and adds the result store, 16,672,570 and
+       8,497,594 bits. The RAM macros section places every array on macros
+       and gives the macros by cell as ``make synth`` reported them (2,178
+       and 1,468), because the cell follows the wrappers' choice rule. The
+       design needs no change.
+     - Shapes and bits from the RTL parameters (128 rows of 48 bits per
+       context, 2 x 45 result words of 430 bits). ``make synth`` was not run
+       again, since the fix of row 17 adds no RAM.
    * - 19
      - The CTU-done and completion-error pulses reach the register file one
        cycle after the event in the job unit. A CNT_CLEAR that takes effect
@@ -222,13 +241,17 @@ the tests they name are still to be written.
        counter event, and its rule for W1C and a new event does not say in
        which cycle the event arrives.
      - low
-     - No change to the design. The specification's table of requests that
-       meet states that these events reach IRQ_STATUS and the counters one
-       cycle after the job unit posts or retires them, and that CNT_CLEAR
-       wins over an event in the same cycle.
-     - A same-cycle case in ``make -C dv timing`` that moves CNT_CLEAR and
-       the W1C over the cycles around an error completion and a CTU's last
-       write response.
+     - Not a fault of the RTL, which follows the rule now in the
+       specification's section Requests that meet. The events reach CNT_CTUS
+       and IRQ_STATUS one cycle after the job unit retires or posts them,
+       CNT_CLEAR wins over an event in its cycle, and a W1C of bit 1 in the
+       posting cycle clears the bit and ``irq`` for one cycle. No change to
+       the design.
+     - ``make -C dv unit-regs``: CNT_CLEAR and the W1C swept from 4 cycles
+       before to 4 after the pulse of a CTU retirement and of an error
+       completion, CNT_CTUS and IRQ_STATUS read after each, and ``irq``
+       compared with the rule in every cycle. The W1C sweep of
+       ``same_cycle_registers`` uses the same rule.
 
 These cases were worked through without finding a fault.
 
@@ -254,8 +277,9 @@ RAM wrappers:
   read a word in the cycle it is written.
 - A reset with a write waiting loses that write, and no RAM content is used
   after reset before it is written again.
-- The cell, tiles and macros of every array in the RAM macros table follow
-  from its depth and width, and sum to 2,141 and 1,445.
+- The cell, tiles and macros of every array in the RAM macros table, as it
+  stood before the correction of row 18, follow from its depth and width,
+  and sum to 2,141 and 1,445.
 
 Per-QP tables (beyond rows 16 to 18):
 
@@ -264,7 +288,8 @@ Per-QP tables (beyond rows 16 to 18):
   targets the old active slot, skipping that cycle and the next.
 - A dispatch that binds an epoch while its slot is still copied takes the
   row from the edit bank, which equals the slot's final rows while table
-  writes wait.
+  writes wait. Since the fix of row 17 this holds for the rows not yet
+  copied, and copied rows are read from the RAM.
 - A commit in the cycle the context's last CTU retires is bound by the next
   picture, which does not wait for the copy, so the copy adds no idle cycle
   to its own context.

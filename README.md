@@ -128,9 +128,11 @@ channel and a stalling notify port, unless the row says otherwise.
 | `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
 The full-width rows were measured on the final RTL. The rows for all contexts
-at once, the true-displacement clips and the reconfiguration cost were
-measured before the RAM macro mapping, the coarse search fix and the
-dependency fix were merged, and were not repeated since.
+at once and the true-displacement clips were measured before the RAM macro
+mapping, the coarse search fix and the dependency fix were merged, and were
+not repeated since. The reconfiguration rows were measured again after the
+post-commit copy was changed to let edit-bank requests go ahead, with the
+same figures at both builds.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -229,15 +231,18 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   and rows 25 and 30 on the whole module from a common all-zero start. Rows 12
   and 13 are waived with their reasons in the table.
 - The review of the closure changes (Design review, section Closure changes,
-  rows 16 to 19) left four faults open, found by reasoning and not tested. The
-  plan does not say which register requests the post-commit copy of the per-QP
-  table holds back, and if a COMMIT is not held, a commit after a binding in
-  mid-copy leaves the active table partly copied. A table write during the
-  copy waits up to 54 cycles, and the register port with it, so another
-  context's doorbell can land later than without the retune. The Storage
-  section's RAM and macro tables omit the per-QP table RAMs and the result
-  store. The specification gives no outcome for CNT_CLEAR or a W1C meeting the
-  register file's delayed CTU-done and error pulses.
+  rows 16 to 19) was checked with directed register unit tests. Only the fault
+  of row 17 was in the RTL, and it is fixed, so the table copy now holds back
+  COMMIT alone. A second COMMIT within a context's post-commit copy still
+  waits for the copy (52 cycles plus the pauses for that context's
+  dispatches) and holds the register port, and every context's register
+  accesses, until then. The reconfiguration-cost limits apply to a retune with
+  one commit. Row 17's host sequence has no top-level timing case. The
+  register unit testbench measures the port instead.
+- A W1C of IRQ_STATUS bit 1 in the cycle an error completion is posted lowers
+  the bit and `irq` for one cycle before the event sets it again, because the
+  error pulse reaches the register file one cycle after the post. The
+  specification states this outcome.
 - `.ci/run` takes about 65 minutes on 8 cores, past the half-hour aim: the
   coverage builds and runs of `make coverage` go one after another (about 38
   minutes), `make test` takes about 7 and `make formal` about 6.
