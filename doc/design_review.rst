@@ -203,7 +203,9 @@ of rows 16 and 19. Row 18 is corrected in the microarchitecture.
        a row not yet copied first saves its committed value into the RAM,
        waiting only while its context is checked or picked for dispatch.
        Only COMMIT waits, and the specification states that a second commit
-       within a copy delays every context's register accesses.
+       within a copy delays every context's register accesses. The mask and
+       the second row multiplexer take the job unit from 124,108 to 135,948
+       cells (``make synth-unit TOP=fme_job``), still met by the estimate.
      - ``make -C dv unit-regs``: the port test (commit, table write and a
        write to another context, against the same sequence with an unmapped
        offset in place of the commit) answers both writes in the reference

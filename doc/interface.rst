@@ -184,13 +184,14 @@ staged epoch never equals the active one. The bank that leaves the staged or
 idle role becomes the new edit bank and is loaded with a copy of the committed
 bank, 52 table rows and the fields, so software edits on top of what it
 committed. The copy takes 52 cycles, plus the cycles in which its context is
-checked or picked for dispatch. Reads and writes of the edit bank go ahead
-while it runs, and a table write waits only while its context is checked or
-picked for dispatch. A COMMIT to a context whose copy runs is held until the
-copy ends. The port takes one request at a time, so every register access
-behind that COMMIT, of any context, waits as well. A second commit before
-binding replaces the staged configuration with a new
-epoch. A rejected commit changes nothing and sets bit 2 of CTX_STATUS and bit
+checked or picked for dispatch and one for each table write to a row it has
+not reached. Reads and writes of the edit bank go ahead while it runs. Only a
+table write to a row the copy has not reached can wait, while its context is
+checked or picked for dispatch. A COMMIT to a context whose copy runs is held
+until the copy ends. The port takes one request at a time, so every register
+access behind that COMMIT, of any context, waits as well. A second commit
+before binding replaces the staged configuration with a new epoch. A rejected
+commit changes nothing and sets bit 2 of CTX_STATUS and bit
 3 of IRQ_STATUS. A commit is valid when width and height are multiples of 8
 between 64 and the build's maximum, ``range_x`` is a multiple of 4 up to 128,
 ``range_y`` a multiple of 4 up to 64, and ``refs`` at most 2.

@@ -292,7 +292,7 @@ and saves) and the copy (copy writes and such dispatch reads).
 
 A COMMIT during the copy is held in the job unit's request register, so the
 register port takes nothing else until the copy ends. Software that commits
-twice within 52 cycles therefore delays the register accesses of every
+twice within one copy therefore delays the register accesses of every
 context.
 
 Slots and completion

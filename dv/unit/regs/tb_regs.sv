@@ -316,9 +316,8 @@ module tb_regs
   } read_t;
   read_t read_queue[$];
 
-  // cycle count, sampled at the rising edge, and a switch to fixed descriptor timing
+  // cycle count, sampled at the rising edge
   longint unsigned cycle_count = 0;
-  bit read_fixed = 1'b0;
 
   always @(posedge clk) cycle_count <= cycle_count + 1;
 
@@ -326,7 +325,7 @@ module tb_regs
   initial begin
     forever begin
       @(negedge clk);
-      job_rd_req_ready = read_fixed || ($urandom_range(0, 3) != 0);
+      job_rd_req_ready = ($urandom_range(0, 3) != 0);
       @(posedge clk);
       if (job_rd_req_valid && job_rd_req_ready) begin
         read_t read;
@@ -346,7 +345,7 @@ module tb_regs
       if (read_queue.size() != 0) begin
         read_t read;
         read = read_queue.pop_front();
-        repeat (read_fixed ? 1 : $urandom_range(1, 4)) @(negedge clk);
+        repeat ($urandom_range(1, 4)) @(negedge clk);
         for (int beat = 0; beat < read.beats; beat++) begin
           longint unsigned beat_address;
           beat_address = read.address + 64'(32 * beat);

@@ -1,5 +1,3 @@
-// post-commit copy, register port hold and events that meet a clear
-
 localparam int COPY_CTX = 2;
 localparam int TIMED_CTX = 1;
 localparam longint unsigned RING2_BASE = 64'h03_8000_0000;
