@@ -1005,6 +1005,8 @@ initial begin
   test_errors();
   $display("test: dependency chain");
   test_dependency_chain();
+  $display("test: epoch wrap");
+  test_epoch_wrap();
   $display("test: table reads during a copy");
   test_copy_reads();
   $display("test: register port during a copy");
@@ -1013,8 +1015,6 @@ initial begin
   test_copy_binding();
   $display("test: clears against delayed events");
   test_event_races();
-  $display("test: epoch wrap");
-  test_epoch_wrap();
 
   check(copy_dispatch_reads > 0, "a dispatch read a bank while its copy ran");
   $display("%0d dispatch reads during a copy", copy_dispatch_reads);
