@@ -12,30 +12,33 @@ module fme_ram_1r1w #(
     input  logic [ WIDTH-1:0] ram_wr_data_i
 );
 
-  // register-file macros of the PDK, depth, width and area in 0.001 um2
+  // register-file macros of the PDK, depth, width and outline in nm
   localparam int MacroKinds = 3;
   localparam int MacroDepth[MacroKinds] = '{32, 64, 128};
   localparam int MacroWidth[MacroKinds] = '{46, 64, 64};
-  localparam longint MacroArea[MacroKinds] = '{82413, 229324, 275188};
+  localparam longint MacroSizeX[MacroKinds] = '{6080, 8360, 8360};
+  localparam longint MacroSizeY[MacroKinds] = '{16800, 28000, 33600};
+  localparam longint MacroHalo = 2000;
   localparam int FlopMaxBits = 4096;
 
-  // macro of least total area, then of fewest tiles
+  // macro of least floor with its halo, then of fewest tiles, as in fme_ram_sp
   function automatic int macro_pick(input int depth, input int width);
     int     best;
-    longint best_area;
+    longint best_floor;
     int     best_tiles;
-    longint area;
+    longint floor;
     int     tiles;
     best       = 0;
-    best_area  = 0;
+    best_floor = 0;
     best_tiles = 0;
     for (int kind = 0; kind < MacroKinds; kind++) begin
       tiles = ((depth + MacroDepth[kind] - 1) / MacroDepth[kind]) *
           ((width + MacroWidth[kind] - 1) / MacroWidth[kind]);
-      area = longint'(tiles) * MacroArea[kind];
-      if (kind == 0 || area < best_area || (area == best_area && tiles < best_tiles)) begin
+      floor = longint'(tiles) * (MacroSizeX[kind] + 2 * MacroHalo) *
+          (MacroSizeY[kind] + 2 * MacroHalo);
+      if (kind == 0 || floor < best_floor || (floor == best_floor && tiles < best_tiles)) begin
         best       = kind;
-        best_area  = area;
+        best_floor = floor;
         best_tiles = tiles;
       end
     end
@@ -74,6 +77,7 @@ module fme_ram_1r1w #(
     localparam int Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int Cols = (WIDTH + TileWidth - 1) / TileWidth;
     localparam int RowW = Rows > 1 ? $clog2(Rows) : 1;
+    localparam int RowSpan = 2 ** RowW;
     localparam int PadWidth = Cols * TileWidth;
 
     logic                 write_valid_q;
@@ -84,7 +88,7 @@ module fme_ram_1r1w #(
     logic [ PadWidth-1:0] write_tile_data;
     logic [TileAddrW-1:0] read_tile_addr;
     logic [     RowW-1:0] read_tile_row;
-    logic [ PadWidth-1:0] tile_rdata      [Rows];
+    logic [ PadWidth-1:0] tile_rdata      [RowSpan];
     logic                 read_forward;
     logic                 read_fresh_q;
     logic                 read_forward_q;
@@ -184,6 +188,11 @@ module fme_ram_1r1w #(
           end
         endcase
       end
+    end
+
+    // Rows past the last read as zero, so the row select never passes the array's end.
+    for (genvar row = Rows; row < RowSpan; row++) begin : g_spare_row
+      assign tile_rdata[row] = '0;
     end
 
     // read tracking

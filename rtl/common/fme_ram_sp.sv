@@ -11,40 +11,41 @@ module fme_ram_sp #(
     output logic [ WIDTH-1:0] ram_rdata_o
 );
 
-  // single-port macros of the PDK, depth, width and area in 0.001 um2
+  // single-port macros of the PDK, depth, width and outline in nm
   localparam int MacroKinds = 9;
   localparam int MacroDepth[MacroKinds] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
   localparam int MacroWidth[MacroKinds] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
-  localparam longint MacroArea[MacroKinds] = '{
-      56435,
-      67185,
-      75247,
-      1517411,
-      343985,
-      343985,
-      365484,
-      2751883,
-      3353857
+  localparam longint MacroSizeX[MacroKinds] = '{
+      5510, 13110, 14630, 33250, 16720, 8360, 8930, 33250, 20330
   };
+  localparam longint MacroSizeY[MacroKinds] = '{
+      11200, 6000, 6000, 46800, 21600, 42000, 42000, 84000, 166600
+  };
+  localparam longint MacroHalo = 2000;
   localparam int FlopMaxBits = 4096;
 
-  // macro of least total area, then of fewest tiles
+  // macro of least floor with its halo, then of fewest tiles
+  // The halo that placement keeps round every macro is counted, so a deep array takes a
+  // few tall macros rather than many small ones. A ring bank of 6,000 x 160 bits takes 15
+  // fakeram7_2048x39 in place of 120 fakeram7_256x32, for 22% more cell area but 9% less
+  // floor.
   function automatic int macro_pick(input int depth, input int width);
     int     best;
-    longint best_area;
+    longint best_floor;
     int     best_tiles;
-    longint area;
+    longint floor;
     int     tiles;
     best       = 0;
-    best_area  = 0;
+    best_floor = 0;
     best_tiles = 0;
     for (int kind = 0; kind < MacroKinds; kind++) begin
       tiles = ((depth + MacroDepth[kind] - 1) / MacroDepth[kind]) *
           ((width + MacroWidth[kind] - 1) / MacroWidth[kind]);
-      area = longint'(tiles) * MacroArea[kind];
-      if (kind == 0 || area < best_area || (area == best_area && tiles < best_tiles)) begin
+      floor = longint'(tiles) * (MacroSizeX[kind] + 2 * MacroHalo) *
+          (MacroSizeY[kind] + 2 * MacroHalo);
+      if (kind == 0 || floor < best_floor || (floor == best_floor && tiles < best_tiles)) begin
         best       = kind;
-        best_area  = area;
+        best_floor = floor;
         best_tiles = tiles;
       end
     end
@@ -81,12 +82,13 @@ module fme_ram_sp #(
     localparam int Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int Cols = (WIDTH + TileWidth - 1) / TileWidth;
     localparam int RowW = Rows > 1 ? $clog2(Rows) : 1;
+    localparam int RowSpan = 2 ** RowW;
     localparam int PadWidth = Cols * TileWidth;
 
     logic [TileAddrW-1:0] tile_addr;
     logic [     RowW-1:0] tile_row;
     logic [ PadWidth-1:0] tile_wdata;
-    logic [ PadWidth-1:0] tile_rdata   [Rows];
+    logic [ PadWidth-1:0] tile_rdata   [RowSpan];
     logic                 read_issue;
     logic                 read_fresh_q;
     // verilator lint_off UNUSEDSIGNAL
@@ -214,6 +216,11 @@ module fme_ram_sp #(
           end
         endcase
       end
+    end
+
+    // Rows past the last read as zero, so the row select never passes the array's end.
+    for (genvar row = Rows; row < RowSpan; row++) begin : g_spare_row
+      assign tile_rdata[row] = '0;
     end
 
     // read tracking
