@@ -938,11 +938,19 @@ emit       ``fme_decision_emit``: leaf selection, leaf count, then the
 release    pops both inputs
 =========  =============================================================
 
-The analysis arrives through a 2-entry FIFO, and the temporal classifier's
-entry is held in place, so both inputs stay valid until the last beat has
-been formed and neither is copied. The tags of the two inputs are not
-compared in the RTL, because both streams carry CTUs in dispatch order. An
-assertion in the decision checker compares them at release.
+The analysis is buffered for two CTUs, and the temporal classifier's entry is
+held in place, so both inputs stay valid until the last beat has been formed.
+The analysis unit holds its result until it is taken, so the decision unit
+copies it over 85 cycles, one node a cycle, into the analysis RAM (the
+spatial class and intra shortlist of each node, one word a node and 85 words
+an entry). The result is taken in the cycle of the last node, and its tag and
+one spatial flatness bit a node (class homogeneous or flat), which the join
+reads at once, enter a 2-entry FIFO in that cycle. The emitter reads the word
+of each beat's node in the cycle the request is made, as it reads the result
+store, and node 0 for the header. It reads only the FIFO's head entry, which
+the copy never writes. The tags of the two inputs are not compared in the
+RTL, because both streams carry CTUs in dispatch order. An assertion in the
+decision checker compares them at release.
 
 Cost pipeline
 ^^^^^^^^^^^^^
@@ -1005,7 +1013,10 @@ The leaf search takes two cycles, and the emitter forms 34 to 97 beats.
 ===================  ======================  ==========  =====================
 storage              kind                    size        contents
 ===================  ======================  ==========  =====================
-``u_analysis_fifo``  ``fme_fifo`` (flops)    2 x 2249    analysis results
+``u_analysis_fifo``  ``fme_fifo`` (flops)    2 x 124     analysis tags and
+                                                         flatness bits
+``u_analysis_ram``   ``fme_ram_1r1w``        170 x 26    spatial classes and
+                                                         intra shortlists
 ``cost_leaf_q``,     flops                   85 x 32,    leaf costs, shortlist
 ``cost_mask_q``                              85 x 3      masks
 ``tree_cost_q``,     flops                   21 x 32,    inner tree costs and

@@ -20,6 +20,8 @@ module fme_decision
 );
 
   localparam int ANALYSIS_DEPTH = 2;
+  localparam int ANALYSIS_WORDS = ANALYSIS_DEPTH * NODE_COUNT;
+  localparam int ANALYSIS_ADDR_W = $clog2(ANALYSIS_WORDS);
 
   typedef enum logic [2:0] {
     DECISION_IDLE,
@@ -36,8 +38,20 @@ module fme_decision
   slot_t                                                          decision_slot;
 
   // analysis buffer
+  logic                                                           analysis_head_ready;
+  logic                                                           analysis_fill_write;
+  logic                                                           analysis_fill_last;
+  node_t                                                          analysis_fill_node_q;
+  logic                                                           analysis_fill_entry_q;
+  logic                                                           analysis_read_entry_q;
+  analysis_head_t                                                 analysis_fill_head;
+  node_analysis_t  [               NODE_SPAN-1:0]                 analysis_fill_words;
+  node_analysis_t                                                 analysis_fill_word;
+  logic            [         ANALYSIS_ADDR_W-1:0]                 analysis_wr_addr;
+  logic            [         ANALYSIS_ADDR_W-1:0]                 analysis_rd_addr;
   logic                                                           decision_analysis_valid;
-  analysis_t                                                      decision_analysis;
+  analysis_head_t                                                 decision_analysis;
+  node_analysis_t                                                 decision_node_analysis;
   // The buffer's valid is enough here, so its count is left unread.
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [$clog2(ANALYSIS_DEPTH+1)-1:0]                 decision_analysis_count;
@@ -60,20 +74,88 @@ module fme_decision
   result_addr_t                                                   cost_decision_rd_word;
   logic                                                           emit_decision_rd_en;
   result_addr_t                                                   emit_decision_rd_word;
+  logic                                                           emit_analysis_rd_en;
+  node_t                                                          emit_analysis_rd_node;
+
+  // analysis fill
+  // The analysis unit holds its result until it is taken, so its node words are written
+  // one a cycle and the result is taken with the last of them. The head, which the join
+  // reads whole, enters the FIFO in that cycle.
+  assign analysis_fill_last   = (analysis_fill_node_q == node_t'(NODE_COUNT - 1));
+  assign analysis_fill_write  = ana_dec_result_valid && analysis_head_ready;
+  assign ana_dec_result_ready = analysis_head_ready && analysis_fill_last;
+
+  always_comb begin
+    analysis_fill_head.tag = ana_dec_result.tag;
+    for (int node = 0; node < NODE_COUNT; node++) begin
+      analysis_fill_head.flat[node] = ana_dec_result.spatial[node] != SPATIAL_TEXTURED &&
+          ana_dec_result.spatial[node] <= SPATIAL_FLAT;
+    end
+  end
+
+  // padded to a power of two, so no read can pass its end
+  always_comb begin
+    analysis_fill_words = '0;
+    for (int node = 0; node < NODE_COUNT; node++) begin
+      analysis_fill_words[node].spatial = ana_dec_result.spatial[node];
+      analysis_fill_words[node].intra   = ana_dec_result.intra[node];
+    end
+  end
+
+  assign analysis_fill_word = analysis_fill_words[analysis_fill_node_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      analysis_fill_node_q  <= '0;
+      analysis_fill_entry_q <= 1'b0;
+      analysis_read_entry_q <= 1'b0;
+    end else begin
+      if (analysis_fill_write) begin
+        analysis_fill_node_q <= analysis_fill_last ? '0 : analysis_fill_node_q + 1'b1;
+      end
+      if (analysis_fill_write && analysis_fill_last) begin
+        analysis_fill_entry_q <= !analysis_fill_entry_q;
+      end
+      if (decision_release) begin
+        analysis_read_entry_q <= !analysis_read_entry_q;
+      end
+    end
+  end
 
   fme_fifo #(
-      .WIDTH($bits(analysis_t)),
+      .WIDTH($bits(analysis_head_t)),
       .DEPTH(ANALYSIS_DEPTH)
   ) u_analysis_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_in_valid_i(ana_dec_result_valid),
-      .fifo_in_ready_o(ana_dec_result_ready),
-      .fifo_in_data_i(ana_dec_result),
+      .fifo_in_valid_i(ana_dec_result_valid && analysis_fill_last),
+      .fifo_in_ready_o(analysis_head_ready),
+      .fifo_in_data_i(analysis_fill_head),
       .fifo_out_valid_o(decision_analysis_valid),
       .fifo_out_ready_i(decision_release),
       .fifo_out_data_o(decision_analysis),
       .fifo_count_o(decision_analysis_count)
+  );
+
+  // node words, entry by entry
+  // The emitter reads only the head entry, which the fill never writes, so no read meets
+  // a write of its own word.
+  assign analysis_wr_addr = ANALYSIS_ADDR_W'(analysis_fill_node_q) +
+      (analysis_fill_entry_q ? ANALYSIS_ADDR_W'(NODE_COUNT) : '0);
+  assign analysis_rd_addr = ANALYSIS_ADDR_W'(emit_analysis_rd_node) +
+      (analysis_read_entry_q ? ANALYSIS_ADDR_W'(NODE_COUNT) : '0);
+
+  fme_ram_1r1w #(
+      .DEPTH(ANALYSIS_WORDS),
+      .WIDTH($bits(node_analysis_t))
+  ) u_analysis_ram (
+      .clk          (clk),
+      .ram_rd_en_i  (emit_analysis_rd_en),
+      .ram_rd_addr_i(analysis_rd_addr),
+      .ram_rd_data_o(decision_node_analysis),
+      .ram_wr_en_i  (analysis_fill_write),
+      .ram_wr_addr_i(analysis_wr_addr),
+      .ram_wr_data_i(analysis_fill_word)
   );
 
   // join, both inputs held until the CTU's last beat is formed
@@ -118,8 +200,7 @@ module fme_decision
   always_ff @(posedge clk) begin
     if (decision_state_q == DECISION_IDLE && decision_join_valid) begin
       for (int node = 0; node < NODE_COUNT; node++) begin
-        decision_homogeneous_q[node] <= (decision_analysis.spatial[node] != SPATIAL_TEXTURED &&
-                                         decision_analysis.spatial[node] <= SPATIAL_FLAT) ||
+        decision_homogeneous_q[node] <= decision_analysis.flat[node] ||
             tc_dec_result.temporal[node].homogeneous;
         decision_inside_q[node] <= node_inside(
             node_t'(node), tc_dec_result.motion.tag.width_in, tc_dec_result.motion.tag.height_in
@@ -170,7 +251,9 @@ module fme_decision
       .emit_decision_rd_en(emit_decision_rd_en),
       .emit_decision_rd_word(emit_decision_rd_word),
       .decision_emit_rd_data(tc_dec_rd_data),
-      .decision_emit_analysis(decision_analysis),
+      .emit_analysis_rd_en(emit_analysis_rd_en),
+      .emit_analysis_rd_node(emit_analysis_rd_node),
+      .decision_emit_node(decision_node_analysis),
       .decision_emit_slot(decision_slot),
       .decision_emit_inside(decision_inside_q),
       .decision_emit_homogeneous(decision_homogeneous_q),

@@ -9,9 +9,11 @@ module fme_decision_emit
     output logic                                                emit_decision_rd_en,
     output result_addr_t                                        emit_decision_rd_word,
     input  result_word_t                                        decision_emit_rd_data,
-    // The decision checker compares the analysis tag, and the header takes a few slot fields.
+    output logic                                                emit_analysis_rd_en,
+    output node_t                                               emit_analysis_rd_node,
+    input  node_analysis_t                                      decision_emit_node,
+    // The header takes a few slot fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  analysis_t                                           decision_emit_analysis,
     input  slot_t                                               decision_emit_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [      NODE_COUNT-1:0]                 decision_emit_inside,
@@ -64,12 +66,10 @@ module fme_decision_emit
     logic [2:0]                              x;
   } leaf_beat_t;
 
-  // per node facts a leaf beat reports
+  // per node facts a leaf beat reports beside its analysis word
   typedef struct packed {
-    logic [1:0]                        spatial;
-    temporal_class_t                   temporal;
-    logic [TYPE_COUNT-1:0]             shortlist;
-    logic [INTRA_LIST-1:0][MODE_W-1:0] intra;
+    temporal_class_t       temporal;
+    logic [TYPE_COUNT-1:0] shortlist;
   } node_facts_t;
 
   emit_state_e                              emit_state_q;
@@ -111,10 +111,8 @@ module fme_decision_emit
   always_comb begin
     emit_node_facts = '0;
     for (int node = 0; node < NODE_COUNT; node++) begin
-      emit_node_facts[node].spatial   = decision_emit_analysis.spatial[node];
       emit_node_facts[node].temporal  = decision_emit_classified.temporal[node];
       emit_node_facts[node].shortlist = decision_emit_mask[node];
-      emit_node_facts[node].intra     = decision_emit_analysis.intra[node];
     end
   end
 
@@ -290,6 +288,10 @@ module fme_decision_emit
     endcase
   end
 
+  // analysis word of a request, node 0 for the header's spatial class
+  assign emit_analysis_rd_en   = emit_generate;
+  assign emit_analysis_rd_node = emit_request.node;
+
   // the request that carries last has been taken
   assign emit_decision_done = emit_request_fire && emit_request_q.last;
 
@@ -342,17 +344,17 @@ module fme_decision_emit
           emit_beat.data[128+20*reference+MV_W+:MV_W] = emit_motion.anchor[reference].mvy;
         end
       end
-      emit_beat.data[169:168] = decision_emit_analysis.spatial[0];
+      emit_beat.data[169:168] = decision_emit_node.spatial;
     end else begin
       leaf.x = block_x(emit_request_q.block);
       leaf.y = block_y(emit_request_q.block);
       leaf.size = 2'(3 - emit_request_q.level);
-      leaf.spatial = emit_node_facts[node].spatial;
+      leaf.spatial = decision_emit_node.spatial;
       leaf.temporal_homogeneous = emit_node_facts[node].temporal.homogeneous;
       leaf.skip_candidate = emit_node_facts[node].temporal.skip_candidate;
       leaf.early_termination = emit_node_facts[node].temporal.early_termination;
       leaf.shortlist = emit_node_facts[node].shortlist;
-      leaf.intra = emit_node_facts[node].intra;
+      leaf.intra = decision_emit_node.intra;
       if (decision_emit_inter) begin
         for (int unit = 0; unit < UNIT_COUNT; unit++) begin
           if (unit == 0 || emit_request_q.level != 2'd3) begin

@@ -20,6 +20,17 @@ package fme_decision_pkg;
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [COST_W-1:0] cost_t;
 
+  // analysis of a CTU as the decision keeps it, the head in flops and one RAM word a node
+  typedef struct packed {
+    ctu_tag_t              tag;
+    logic [NODE_COUNT-1:0] flat;
+  } analysis_head_t;
+
+  typedef struct packed {
+    spatial_class_e                    spatial;
+    logic [INTRA_LIST-1:0][MODE_W-1:0] intra;
+  } node_analysis_t;
+
   // level 0 is 64x64, level 3 is 8x8
   function automatic level_t node_level(node_t node);
     if (node < node_t'(NODE_BASE_32)) return level_t'(0);
