@@ -40,8 +40,8 @@ write_netlist $out_dir/$top.v
 
 # reports, each after its own heading line, for the report reader in syn/
 # The estimate holds the design's worst paths with the wires, buffers and clock tree of
-# layout estimated. The path reports after it, one for each unit, are timed before any
-# such repair, so their slack is far lower on nets of high fan-out.
+# layout estimated. The worst path of each unit is timed on the netlist after the
+# buffer trees of layout are built, by syn/netlist_timing.tcl.
 puts "== results"
 report_results
 puts "== cells"
@@ -50,10 +50,4 @@ puts "== units"
 report_cell_usage
 puts "== estimate"
 report_estimate -path_count 4
-puts "== worst path before repair"
-report_checks -digits 1
-foreach {instance module} $units {
-  puts "== unit $instance $module"
-  report_checks -to [get_cells u_top/$instance/*] -digits 1
-}
 puts "== end"

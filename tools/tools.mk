@@ -61,6 +61,11 @@ SYN_MEM_LIMIT = $(if $(1),--mem-max-bits $(1))
 SYN_TOP_THREADS ?= $(TOOL_THREADS)
 SYN_TOP = SYN_TOP_DONT_USE='$(SYN_DONT_USE)' $(GATESYN) tools/syn_top.tcl $(2) $(1) $(3) $(4) $(5) $(SYN_TOP_THREADS) $(6)
 
+# a script of OpenROAD commands run on a netlist before placement, its inputs in the
+# environment
+# $(call NETLIST_TIME,<script>)
+NETLIST_TIME = $(LAYPNR) -threads $(TOOL_THREADS) -exit $(1)
+
 # summary of a synthesis log: cells, area and setup slack
 # $(call SYN_SUMMARY,<log>)
 SYN_SUMMARY = grep -E 'FLOW-04[0-2]' $(1)
