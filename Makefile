@@ -198,13 +198,22 @@ mutants:
 
 # synthesis of both shipped builds at full size, RAM macros as Liberty cells, timed at
 # the slow corner against the top-level constraints
-# Two arrays of two entries stay in flops although they pass 4,096 bits: the temporal
-# classifier's reference-0 view (6,600 bits) and the decision unit's analysis FIFO
-# (4,498 bits). The limit is raised to let them through.
+# The temporal classifier's reference-0 view, an array of two entries, stays in flops
+# although it passes 4,096 bits (6,600 bits). The limit is raised to let it through.
 SYN_TOP_SDC      ?= syn/fme_top.sdc
 SYN_MACRO_LIBS   ?= $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib)) \
                     $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeregfile_*.lib))
 SYN_MEM_MAX_BITS ?= 8192
+
+# the netlist's timing with the buffer trees of layout built, one worst path a unit and a
+# macro kind
+ASAP7_DIR       ?= $(FLOW_HOME)/platforms/asap7
+SYN_TIME_LEFS   ?= $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+                   $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                   $(sort $(wildcard $(ASAP7_DIR)/lef/fakeram7_*.lef)) \
+                   $(sort $(wildcard $(ASAP7_DIR)/lef/fakeregfile_*.lef))
+SYN_TIME_UNITS  ?= u_reset_sync u_regfile u_job u_axi_manager u_source_fetch u_window u_analysis \
+                   u_motion u_temporal u_decision u_record_writer
 
 define synth_rules
 .PHONY: synth-$(1)
@@ -216,7 +225,14 @@ synth-$(1):
 	$$(call SYN_TOP,$(2),$(1),$$(SYN_TOP_SDC),$(BUILD_DIR)/syn/$(1),$$(SYN_MEM_MAX_BITS), \
 	  $$(SYN_LIBS) $$(SYN_MACRO_LIBS)) > $(BUILD_DIR)/syn/$(1)/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD_DIR)/syn/$(1)/synth.log; exit 1; }
-	python3 syn/synth_report.py $(BUILD_DIR)/syn/$(1)/synth.log $(1) | tee $(BUILD_DIR)/syn/$(1)/summary.txt
+	NETLIST_LIBS='$$(SYN_LIBS) $$(SYN_MACRO_LIBS)' NETLIST_LEFS='$$(SYN_TIME_LEFS)' \
+	  NETLIST_FILE=$(BUILD_DIR)/syn/$(1)/$(1).v NETLIST_TOP=$(1) NETLIST_SDC=$$(SYN_TOP_SDC) \
+	  NETLIST_RC=$$(ASAP7_DIR)/setRC.tcl NETLIST_DONT_USE='$$(SYN_DONT_USE)' \
+	  NETLIST_UNITS='$$(addprefix u_top/,$$(SYN_TIME_UNITS))' \
+	  $$(call NETLIST_TIME,syn/netlist_timing.tcl) > $(BUILD_DIR)/syn/$(1)/timing.log 2>&1 \
+	  || { tail -n 20 $(BUILD_DIR)/syn/$(1)/timing.log; exit 1; }
+	python3 syn/synth_report.py $(BUILD_DIR)/syn/$(1)/synth.log $(BUILD_DIR)/syn/$(1)/timing.log \
+	  $(1) | tee $(BUILD_DIR)/syn/$(1)/summary.txt
 endef
 
 $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOPS)),$(call filelist_of,$(index)))))
