@@ -1107,8 +1107,9 @@ decimated rings                ``fme_ram_sp``    24 x 240 x 160   24 x 120 x 160
 direction block histograms     ``fme_ram_1r1w``  1 x 8 x 627      1 x 8 x 627      5,016       5,016
 motion vector line             ``fme_ram_sp``    1 x 60 x 320     1 x 30 x 320     19,200      9,600
 refinement partial sums        ``fme_ram_1r1w``  1 x 49 x 214     1 x 49 x 214     10,486      10,486
-result store (``u_store``)     ``fme_ram_1r1w``  1 x 90 x 430     1 x 90 x 430     38,700      38,700
-total                                                                              16,672,570  8,497,594
+temporal result store          ``fme_ram_1r1w``  1 x 90 x 430     1 x 90 x 430     38,700      38,700
+decision analysis words        ``fme_ram_1r1w``  1 x 170 x 26     1 x 170 x 26     4,420       4,420
+total                                                                              16,676,990  8,502,014
 =============================  ================  ===============  ===============  ==========  ==========
 
 RAM macros
@@ -1117,11 +1118,24 @@ RAM macros
 An array of more than 4,096 bits is built from the ASAP7 platform's RAM macros.
 Smaller arrays stay as flops. ``fme_ram_sp`` uses the single-port
 ``fakeram7`` cells and ``fme_ram_1r1w`` the register-file cells
-(``fakeregfile``, one read and one write port). Each wrapper picks the cell of
-least total area for its depth and width from a table of the cells, taking the
-one with fewer tiles on a tie, and tiles it by depth and width. The row of a
-read is registered with the read and selects the tile output in the next
-cycle. Width beyond the array is written as zero and never read.
+(``fakeregfile``, one read and one write port). Each wrapper tiles its array
+by depth and width with the cell of least floor area for its depth and width,
+taking the one with fewer tiles on a tie. The floor of a tile is its LEF
+outline grown by the 2 um halo that placement keeps on every side of a macro
+(``MACRO_PLACE_HALO`` in the layout config), so the two must be changed
+together. All cells of a kind cost nearly the same cell area per bit, so the
+choice weighs the bits that a tile wastes against the halo, power straps and
+routing that every further macro brings. Small cells win where their depth
+or width fits the array well, and tall cells win for deep arrays. A
+full-resolution ring bank of the large build (6,000 x 160) takes 15
+``fakeram7_2048x39`` tiles in place of 120 ``fakeram7_256x32``. Its cell area
+grows by 22%, because 35 of each 195 bits are padding, while its floor shrinks
+by 9%. In the small build the bank (3,000 x 160) keeps ``fakeram7_256x32``,
+because two rows of the 2,048-word cell would leave over a quarter of its
+words empty.
+The row of a read is registered with the read and selects the tile output in
+the next cycle. Width beyond the array is written as zero and never read, and
+row selects past the last row read zero.
 
 Neither kind of cell holds its output. ``fakeram7`` drives undefined data after
 a cycle without a read or with a write, and ``fakeregfile`` after a cycle
@@ -1139,15 +1153,6 @@ read data where the cells give none. The RAM checkers keep a shadow copy of
 every word written and compare each read with it, for mapped and flop arrays
 alike.
 
-Every array of the Storage table is above 4,096 bits, so all of them are
-built from macros, the per-QP tables and the result store included. Which cell
-an array takes, and how many tiles, follows from the wrappers' rule above and
-changes with it, so the macro counts are taken from the synthesis report.
-``make synth`` reported the counts below. In the large build, synthesis removes
-the macros of the third column of the refinement partial sums (bits 92 to
-137), which is never read there.
-
-========================  ===========  ===========
 cell                      large build  small build
 ========================  ===========  ===========
 ``fakeram7_256x32``       2,040        960
@@ -1157,3 +1162,23 @@ cell                      large build  small build
 ``fakeregfile_32x46``     38           40
 total                     2,178        1,468
 ========================  ===========  ===========
+=======
+The table gives the cell of each array and the tiles of one instance as rows
+x columns, then the macros of all its instances, as ``make synth`` counts
+them.
+
+=============================  ========================  ======  ======  ========================  ======  ======
+array                          cell, large               tiles   macros  cell, small               tiles   macros
+=============================  ========================  ======  ======  ========================  ======  ======
+per-QP tables                  ``fakeram7_128x64``       1 x 1   8       ``fakeram7_128x64``       1 x 1   4
+source buffer, both copies     ``fakeregfile_128x64``    2 x 3   48      ``fakeregfile_128x64``    2 x 3   48
+full-resolution rings          ``fakeram7_2048x39``      3 x 5   240     ``fakeram7_256x32``       12 x 5  960
+full-resolution write buffers  ``fakeregfile_64x64``     1 x 3   6       ``fakeregfile_64x64``     1 x 3   6
+decimated rings                ``fakeram7_256x32``       1 x 5   120     ``fakeram7_128x64``       1 x 3   72
+direction block histograms     ``fakeregfile_32x46``     1 x 14  14      ``fakeregfile_32x46``     1 x 14  14
+motion vector line             ``fakeram7_64x25``        1 x 13  13      ``fakeram7_64x25``        1 x 13  13
+refinement partial sums        ``fakeregfile_64x64``     1 x 4   4       ``fakeregfile_64x64``     1 x 4   4
+temporal result store          ``fakeregfile_128x64``    1 x 7   7       ``fakeregfile_128x64``    1 x 7   7
+decision analysis words        ``fakeregfile_128x64``    2 x 1   2       ``fakeregfile_128x64``    2 x 1   2
+total                                                            462                                       1,130
+=============================  ========================  ======  ======  ========================  ======  ======

@@ -80,7 +80,7 @@ include/fme_regs.h.
 | `make -C dv perf` | the release measurements: full-width pictures, all contexts at once, true displacement clips |
 | `make -C dv timing` | the reconfiguration cost at both builds and the same-cycle cases |
 | `make -C dv random SEEDS="1 2 ... 50"` | more random top-level cases |
-| `make synth` | synthesis of both builds at full size with the RAM macros, timed at the slow corner |
+| `make synth` | synthesis of both builds at full size with the RAM macros, timed at the slow corner by the layout estimate, and each unit and macro kind timed on the netlist with its buffer trees built |
 | `make pnr` | place and route of each unit in `PNR_BLOCKS`, timed at both corners, with each routed netlist proved equal to its RTL |
 | `make gate` | the large build's synthesized netlist (after `make synth`) against the reference model from unknown register values |
 | `make synth-unit TOP=... UNIT_FILES=...` | synthesis and timing of one unit |
@@ -121,18 +121,22 @@ channel and a stalling notify port, unless the row says otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 99.77%, 99.00% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 86.7% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,111,558 cells, 884,314 um2, 250,300 flops | 761,778 cells, 483,935 um2, 182,098 flops | | `make synth` |
-| RAM macros, macro bits | 2,178 (2,040 fakeram7_256x32, 45 fakeram7_64x25, 55 fakeregfile_128x64, 38 fakeregfile_32x46), 17,290,176 bits | 1,468 (960 fakeram7_256x32, 384 fakeram7_64x21, 29 fakeram7_64x25, 55 fakeregfile_128x64, 40 fakeregfile_32x46), 8,936,256 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +44.3 ps | +46.1 ps | at least 0 at 3,125 ps | `make synth` |
+| cells, area, flops | 1,073,103 cells, 1,024,558 um2, 246,091 flops | 747,765 cells, 485,844 um2, 177,917 flops | | `make synth` |
+| RAM macros, macro bits | 462 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 57 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,767,168 bits | 1,130 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 57 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,036,224 bits | | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +23.4 ps | +65.6 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +503.8 ps (analysis unit) | +511.4 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
-The full-width rows were measured on the final RTL. The rows for all contexts
-at once and the true-displacement clips were measured before the RAM macro
-mapping, the coarse search fix and the dependency fix were merged, and were
-not repeated since. The reconfiguration rows were measured again after the
-post-commit copy was changed to let edit-bank requests go ahead, with the
-same figures at both builds.
+The full-width rows were measured before the RAM wrappers chose macros by
+floor and before the decision unit moved its analysis buffer into a RAM. The
+rows for all contexts at once and the true-displacement clips were measured
+before the RAM macro mapping, the coarse search fix and the dependency fix
+were merged, and were not repeated since. The reconfiguration rows were
+measured again after the post-commit copy was changed to let edit-bank
+requests go ahead, with the same figures at both builds. After the macro and
+analysis buffer changes `quick_testsrc` sustains 804.5 and 2,016.7 cycles per
+CTU at the large and small builds, against 817.8 and 2,030.2 before them.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -155,9 +159,10 @@ Every net of these units is routed, and none holds a macro. All four figures
 come from `make pnr`.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-(1,111,558 cells and its RAM macros) in the event simulator from unknown
-register values: every record matched the model, and every control output
-was known from reset on.
+(1,111,558 cells and its RAM macros, before the macro choice by floor and the
+decision unit's analysis RAM) in the event simulator from unknown register
+values: every record matched the model, and every control output was known
+from reset on. It was not repeated on the present netlist.
 
 ## Known issues
 
@@ -173,19 +178,27 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   search are far past the 40,000-cell limit for a block and have no reduced
   layout yet, so the full design has no layout and no routed-netlist
   equivalence proof.
-- Synthesis timing is an estimate before layout, with margins of 44 ps (large)
-  and 46 ps (small). The worst path of each unit before buffering is negative
-  in several units (`make synth` reports both; only the estimate
-  decides pass or fail). The macros' Liberty files exist at the typical corner
-  only, so the macros are timed there while the cells use the slow corner.
-- The macro choice of the RAM wrappers weighs area alone, so each window ring
-  bank of 6,000 x 160 bits takes 120 fakeram7_256x32 macros (1,920 for the
-  full-resolution rings of the large build).
-- Two arrays of two entries stay in flops although they pass 4,096 bits: the
-  temporal classifier's reference-0 view (6,600 bits) and the decision unit's
-  analysis FIFO (4,498 bits). The motion search's result register (19,277
-  bits) is also in flops, because all 169 partitions are written in the cycle
-  a refinement ends.
+- Synthesis timing is an estimate before layout, with margins of 23 ps (large)
+  and 66 ps (small). The worst path of each unit is timed on the synthesized
+  netlist once the buffer trees that synthesis leaves to layout are built, but
+  without wires or a clock tree, so its margins (504 ps and 511 ps) are far
+  wider than the estimate's. `make synth` fails on a negative slack in either.
+  The netlist as written, whose heavy nets have no buffers, misses by 4.5 ns
+  and is not what layout times.
+- The macros' Liberty files exist at the typical corner only, so the macros
+  are timed there while the cells use the slow corner. Every fakeram7 and
+  fakeregfile cell gives the same 218 ps read access and 50 ps setup whatever
+  its size, so the 2,048-word macros of the large build's rings are timed no
+  slower than the 256-word ones.
+- The wrappers choose the macro of least floor, counting the placement halo,
+  which puts the large build's full-resolution rings on 240 fakeram7_2048x39
+  in place of 1,920 fakeram7_256x32. Their cell area grows by 22% (144,000
+  um2, about the whole growth of the large build's area), since 35 of each
+  195 bits are padding. The small build's rings keep 960 fakeram7_256x32.
+- The temporal classifier's reference-0 view (6,600 bits), an array of two
+  entries, stays in flops although it passes 4,096 bits. The motion search's
+  result register (19,277 bits) is also in flops, because all 169 partitions
+  are written in the cycle a refinement ends.
 - The test-pattern clip `truth_testsrc` (1,920x256, pan (-100,+48)) reaches
   86.7% of textured blocks at the true displacement, in the model as in the
   RTL, below the 98% target. CTUs whose window reaches past the bottom edge
