@@ -242,7 +242,10 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   reason, in the known gaps of doc/test_plan.rst.
 - Mutant rows 8 and 24 are proved equivalent on the changed expression only,
   and rows 25 and 30 on the whole module from a common all-zero start. Rows 12
-  and 13 are waived with their reasons in the table.
+  and 13 are waived with their reasons in the table. Row 5's line, the write
+  enable of the single-port wrapper's flop array, is not elaborated in either
+  build, because every single-port RAM now maps onto macros, so only the RAM
+  wrappers' unit testbench reaches it.
 - The review of the closure changes (Design review, section Closure changes,
   rows 16 to 19) was checked with directed register unit tests. Only the fault
   of row 17 was in the RTL, and it is fixed, so the table copy now holds back
