@@ -16,10 +16,26 @@ module fme_ram_sp #(
   localparam int MacroDepth[MacroKinds] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
   localparam int MacroWidth[MacroKinds] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
   localparam longint MacroSizeX[MacroKinds] = '{
-      5510, 13110, 14630, 33250, 16720, 8360, 8930, 33250, 20330
+      5510,
+      13110,
+      14630,
+      33250,
+      16720,
+      8360,
+      8930,
+      33250,
+      20330
   };
   localparam longint MacroSizeY[MacroKinds] = '{
-      11200, 6000, 6000, 46800, 21600, 42000, 42000, 84000, 166600
+      11200,
+      6000,
+      6000,
+      46800,
+      21600,
+      42000,
+      42000,
+      84000,
+      166600
   };
   localparam longint MacroHalo = 2000;
   localparam int FlopMaxBits = 4096;

@@ -2,29 +2,29 @@ module fme_decision_emit
   import fme_pkg::*;
   import fme_decision_pkg::*;
 (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                decision_emit_start,
-    input  classified_t                                         decision_emit_classified,
-    output logic                                                emit_decision_rd_en,
-    output result_addr_t                                        emit_decision_rd_word,
-    input  result_word_t                                        decision_emit_rd_data,
-    output logic                                                emit_analysis_rd_en,
-    output node_t                                               emit_analysis_rd_node,
-    input  node_analysis_t                                      decision_emit_node,
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  decision_emit_start,
+    input  classified_t                                           decision_emit_classified,
+    output logic                                                  emit_decision_rd_en,
+    output result_addr_t                                          emit_decision_rd_word,
+    input  result_word_t                                          decision_emit_rd_data,
+    output logic                                                  emit_analysis_rd_en,
+    output node_t                                                 emit_analysis_rd_node,
+    input  node_analysis_t                                        decision_emit_node,
     // The header takes a few slot fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_t                                               decision_emit_slot,
+    input  slot_t                                                 decision_emit_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [      NODE_COUNT-1:0]                 decision_emit_inside,
-    input  logic         [      NODE_COUNT-1:0]                 decision_emit_homogeneous,
-    input  logic                                                decision_emit_inter,
-    input  logic         [INNER_NODE_COUNT-1:0]                 decision_emit_leaf_ok,
-    input  logic         [      NODE_COUNT-1:0][TYPE_COUNT-1:0] decision_emit_mask,
-    output logic                                                emit_decision_done,
-    output logic                                                dec_rw_beat_valid,
-    input  logic                                                dec_rw_beat_ready,
-    output wr_beat_t                                            dec_rw_beat
+    input  logic           [      NODE_COUNT-1:0]                 decision_emit_inside,
+    input  logic           [      NODE_COUNT-1:0]                 decision_emit_homogeneous,
+    input  logic                                                  decision_emit_inter,
+    input  logic           [INNER_NODE_COUNT-1:0]                 decision_emit_leaf_ok,
+    input  logic           [      NODE_COUNT-1:0][TYPE_COUNT-1:0] decision_emit_mask,
+    output logic                                                  emit_decision_done,
+    output logic                                                  dec_rw_beat_valid,
+    input  logic                                                  dec_rw_beat_ready,
+    output wr_beat_t                                              dec_rw_beat
 );
 
   localparam int LEAF_COUNT_W = 7;
@@ -289,7 +289,7 @@ module fme_decision_emit
   end
 
   // analysis word of a request, node 0 for the header's spatial class
-  assign emit_analysis_rd_en   = emit_generate;
+  assign emit_analysis_rd_en = emit_generate;
   assign emit_analysis_rd_node = emit_request.node;
 
   // the request that carries last has been taken
