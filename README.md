@@ -183,8 +183,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   netlist once the buffer trees that synthesis leaves to layout are built, but
   without wires or a clock tree, so its margins (504 ps and 511 ps) are far
   wider than the estimate's. `make synth` fails on a negative slack in either.
-  The netlist as written, whose heavy nets have no buffers, misses by 4.5 ns
-  and is not what layout times.
+  The netlist as written, whose heavy nets have no buffers, misses by up to
+  4.5 ns and is not what layout times.
 - The macros' Liberty files exist at the typical corner only, so the macros
   are timed there while the cells use the slow corner. Every fakeram7 and
   fakeregfile cell gives the same 218 ps read access and 50 ps setup whatever
@@ -259,6 +259,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   the bit and `irq` for one cycle before the event sets it again, because the
   error pulse reaches the register file one cycle after the post. The
   specification states this outcome.
+- The macro choice by floor and the decision unit's analysis RAM came after
+  the review of the closure changes and had no design review of their own.
 - `.ci/run` takes about 65 minutes on 8 cores, past the half-hour aim: the
   coverage builds and runs of `make coverage` go one after another (about 38
   minutes), `make test` takes about 7 and `make formal` about 6.
