@@ -109,12 +109,12 @@ channel and a stalling notify port, unless the row says otherwise.
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
 | sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,969 | 7,919 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,246 | 9,092 | | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,162 | 9,087 | | `make -C dv perf` |
 | sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,421 | 4,535 | at most 2,500 / 10,000 | `make -C dv perf` |
-| sustained cycles per CTU, 512x320 pan | 1,990 | 6,838 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,759 | 9,325 | stated, not held | `make test` |
+| sustained cycles per CTU, 512x320 pan | 1,990 | 6,836 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,768 | 9,329 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,405 | 9,053 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,974 and 1,091 | 25,141 and 1,114 | | `make -C dv perf` |
+| bytes read and written per CTU, full width | 25,973 and 1,091 | 25,139 and 1,114 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
 | staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
@@ -128,15 +128,13 @@ channel and a stalling notify port, unless the row says otherwise.
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
-The full-width rows were measured before the RAM wrappers chose macros by
-floor and before the decision unit moved its analysis buffer into a RAM. The
-rows for all contexts at once and the true-displacement clips were measured
-before the RAM macro mapping, the coarse search fix and the dependency fix
-were merged, and were not repeated since. The reconfiguration rows were
-measured again after the post-commit copy was changed to let edit-bank
-requests go ahead, with the same figures at both builds. After the macro and
-analysis buffer changes `quick_testsrc` sustains 804.5 and 2,016.7 cycles per
-CTU at the large and small builds, against 817.8 and 2,030.2 before them.
+The full-width rows were measured on the present RTL (`perf_2160p` and
+`perf_1080p` of `make -C dv perf`). The rows for all contexts at once and the
+true-displacement clips were measured before the RAM macro mapping, the coarse
+search fix and the dependency fix were merged, and were not repeated since.
+The reconfiguration rows were measured again after the post-commit copy was
+changed to let edit-bank requests go ahead, with the same figures at both
+builds.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -204,7 +202,7 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   RTL, below the 98% target. CTUs whose window reaches past the bottom edge
   pick a wrong coarse vector on the repeating pattern. It is kept as a failing
   measurement in `make -C dv perf` (`PERF_KNOWN`).
-- The 64-sample-wide picture takes 2,759 cycles per CTU at the large build,
+- The 64-sample-wide picture takes 2,768 cycles per CTU at the large build,
   because the refinement waits for window regions at every row start. The
   figure is stated, not held to the full-width target.
 - Write responses of the memory model arrive after 0 to 12 cycles; the
