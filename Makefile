@@ -137,9 +137,8 @@ SBY           ?= sby
 FORMAL_JOBS   ?= $(wildcard formal/*.sby)
 FORMAL_LIMIT  ?= 600
 # Proofs that are undecided in the time allowed, or that do not run, are run with a short
-# limit and listed without failing. The ring proofs closed with the ring banks as plain
-# arrays and no longer finish with the banks on the RAM macros.
-FORMAL_KNOWN  ?= fme_record_writer_acks fme_window_full_ring_runs fme_window_full_ring_rows
+# limit and listed without failing.
+FORMAL_KNOWN  ?= fme_record_writer_acks
 FORMAL_KNOWN_LIMIT ?= 60
 formal_tasks   = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^\#/d;/^ *$$/d;p}' $(1))
 

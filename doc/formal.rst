@@ -67,8 +67,8 @@ task                           method              time (s)  result
 ``fme_fifo_depth3``            pdr                 2         PASS
 ``fme_fifo_depth4``            pdr                 2         PASS
 ``fme_skid``                   pdr                 1         PASS
-``fme_window_full_ring_runs``  pdr                 over 60   not proved
-``fme_window_full_ring_rows``  pdr                 over 60   not proved
+``fme_window_full_ring_runs``  pdr                 16        PASS
+``fme_window_full_ring_rows``  pdr                 7         PASS
 ``fme_job_context_epochs``     scorr, then pdr     14        PASS
 ``fme_job_context_binding``    k-induction, k = 3  3         PASS
 ``fme_job``                    k-induction, k = 8  5         PASS
@@ -180,6 +180,16 @@ rows    as runs, at most six neighbouring banks a read,   5
         each read of a run one row below the last
 ======  ================================================  ==========
 
+The proofs are about drains, not about the words drained, so the RAM wrappers
+of the write buffer and of the eight banks are replaced in these jobs by
+models that store nothing (``formal/fme_ram_1r1w_free.sv`` and
+``formal/fme_ram_sp_free.sv``). Each keeps the wrapper's ports and read
+timing: a read loads a free word, which appears in the next cycle and is held
+until the next read. Any word the real wrapper can return is one the model can
+return, so the proofs cover the wrappers over every macro choice. The bank
+field of the head word, which steers the drain, is then free when the head
+loads, as it already was at the push.
+
 The refinement loads a patch as one run of 22 rows at one column with an idle
 cycle before the next run, so the runs task covers every pattern of the
 motion search, including a run clamped to the picture's top or bottom row,
@@ -212,11 +222,10 @@ and posts by context, so it checks order and abort done for every context.
 Limits
 ------
 
-- The two ring tasks proved in 56 s and 18 s while the ring banks were plain
-  arrays. With the banks on the RAM macros (the wrapper's tiles, held read
-  word and macro models) pdr does not finish within the limit, so both are
-  listed in ``FORMAL_KNOWN`` until the banks are abstracted in the proof. The
-  ring twin checks the same bounds in simulation.
+- The ring tasks prove the drains of the write buffer with every stored word
+  abstracted. The words themselves are checked in simulation only, where the
+  window testbench compares every full-resolution row read from the ring with
+  its picture.
 - The acks task of the record writer is not proved. Its k-induction of depth
   4 passes the base case, so no trace of depth 4 breaks it, but the induction
   step did not close with the lemmas written so far. It is listed in
