@@ -9,9 +9,11 @@ assertions. ``make formal`` runs every task of every job with a limit of 600 s
 and passes only on PASS. Tasks listed in ``FORMAL_KNOWN`` run with a limit of
 60 s, are reported as not proved and do not fail the target.
 
-Every proof is unbounded. Two methods are used. ABC's property-directed
-reachability (``abc pdr``, after ``scorr`` where the engine line says so)
-finds its own invariant. k-induction (``smtbmc yices`` with a depth) needs the
+Every proof is unbounded except one bounded check, which stands in for the
+record writer's open acknowledgement proof (see the limits below). Two methods
+are used for the unbounded proofs. ABC's property-directed reachability
+(``abc pdr``, after ``scorr`` where the engine line says so) finds its own
+invariant. k-induction (``smtbmc yices`` with a depth) needs the
 property set to be inductive, so those jobs add lemmas: assertions that relate
 the property module's counters to the unit's registers, reached by
 hierarchical names. The lemmas are proved with the rest, but they name
@@ -32,33 +34,35 @@ twins keep full reference queues instead of one tracked item.
 Jobs
 ----
 
-=========================  ========  ==============================================
-job                        tasks     properties
-=========================  ========  ==============================================
-``fme_fifo``               depth3,   occupancy, flags, order of every word
+=========================  ==============  ========================================
+job                        tasks           properties
+=========================  ==============  ========================================
+``fme_fifo``               depth3,         occupancy, flags, order of every word
                            depth4
-``fme_skid``               (one)     occupancy, registered ready, order
-``fme_axi_manager``        reads,    read limit, R routing by ID, W bursts in AW
-                           routing,  order with their lengths
+``fme_skid``               (one)           occupancy, registered ready, order
+``fme_axi_manager``        reads,          read limit, R routing by ID, W bursts
+                           routing,        in AW order with their lengths
                            writes
-``fme_window_full_ring``   runs,     fill writes of the full-resolution ring
-                           rows      drain within a bound
-``fme_job_context``        epochs,   epoch check, refused descriptors, abort,
-                           binding   configuration bound with the epoch, staged
-                                     epoch never the active one
-``fme_job``                (one)     completion queue and credits, slot table
-``fme_record_writer``      bursts,   bursts, beats, acknowledgements and notify
-                           beats,    beats in order
+``fme_window_full_ring``   runs,           fill writes of the full-resolution
+                           rows            ring drain within a bound
+``fme_job_context``        epochs,         epoch check, refused descriptors,
+                           binding         abort, configuration bound with the
+                                           epoch, staged epoch never the
+                                           active one
+``fme_job``                (one)           completion queue and credits, slot
+                                           table
+``fme_record_writer``      bursts,         bursts, beats, acknowledgements and
+                           beats,          notify beats in order
                            acks,
+                           acks_bounded,
                            notify
-=========================  ========  ==============================================
+=========================  ==============  ========================================
 
 Results
 -------
 
 The times were measured with ``make formal``, one task at a time on one core.
 
-=============================  ==================  ========  ==========
 task                           method              time (s)  result
 =============================  ==================  ========  ==========
 ``fme_axi_manager_reads``      pdr                 7         PASS
@@ -77,9 +81,31 @@ task                           method              time (s)  result
 ``fme_record_writer_notify``   k-induction, k = 4  18        PASS
 ``fme_record_writer_acks``     k-induction, k = 4  167       not proved
 =============================  ==================  ========  ==========
+=======
+======================================  ==================  ========  ==========
+task                                    method              time (s)  result
+======================================  ==================  ========  ==========
+``fme_axi_manager_reads``               pdr                 3         PASS
+``fme_axi_manager_routing``             pdr                 3         PASS
+``fme_axi_manager_writes``              pdr                 71        PASS
+``fme_fifo_depth3``                     pdr                 2         PASS
+``fme_fifo_depth4``                     pdr                 2         PASS
+``fme_skid``                            pdr                 0         PASS
+``fme_window_full_ring_runs``           pdr                 26        PASS
+``fme_window_full_ring_rows``           pdr                 9         PASS
+``fme_job_context_epochs``              scorr, then pdr     29        PASS
+``fme_job_context_binding``             k-induction, k = 3  4         PASS
+``fme_job``                             k-induction, k = 8  4         PASS
+``fme_record_writer_bursts``            k-induction, k = 3  4         PASS
+``fme_record_writer_beats``             k-induction, k = 3  3         PASS
+``fme_record_writer_notify``            k-induction, k = 4  21        PASS
+``fme_record_writer_acks``              k-induction, k = 4  60        not proved
+``fme_record_writer_acks_bounded``      bounded, 40 cycles  62        PASS
+======================================  ==================  ========  ==========
 
-``make formal`` ends with 12 passed, 0 failed and three known issues. The run
-shared the machine with other jobs, so the times are a guide only.
+``make formal`` ends with 15 passed, 0 failed and one known issue, the acks
+task, which is stopped at its limit of 60 s. The run shared the machine with
+other jobs, so the times are a guide only.
 
 Record writer
 -------------
@@ -116,8 +142,15 @@ the unit behind it sees any stream the proved skid can deliver. The ready of
 the queues that carry none of a task's items is cut to a free value (the
 burst and notify queues for bursts and beats, the AW and W queues for acks
 and notify). The notify task also cuts the retirement of the burst queue, so
-CTUs are acknowledged in any cycle the queue's head allows. The acks task
-proves what the notify task assumes of the acknowledgements.
+CTUs are acknowledged in any cycle the queue's head allows. What the notify
+task assumes of the acknowledgements is the subject of the acks task, which
+is not proved (see the limits below).
+
+The ``acks_bounded`` task checks the assertions of the acks task without its
+lemmas by bounded model checking (``abc bmc3``) to a depth of 40 cycles. The
+first CTU of a stream can be acknowledged at cycle 38 at the earliest, so the
+check covers the acknowledgement of that CTU under every response order and
+error, and no later one.
 Sizes: two of the four slots carry CTUs, CTU indices are below 4, records
 have at most 20 leaves, and data, POC and region bases are compared in the
 low bits that the generator varies.
@@ -226,11 +259,21 @@ Limits
   abstracted. The words themselves are checked in simulation only, where the
   window testbench compares every full-resolution row read from the ring with
   its picture.
-- The acks task of the record writer is not proved. Its k-induction of depth
-  4 passes the base case, so no trace of depth 4 breaks it, but the induction
-  step did not close with the lemmas written so far. It is listed in
-  ``FORMAL_KNOWN``. The record writer twin checks the same properties in
-  simulation.
+- The acks task of the record writer is not proved and is listed in
+  ``FORMAL_KNOWN``. Its k-induction of depth 4 first failed in the induction
+  step on the lemma that the burst ahead of the tracked CTU's first burst
+  ends a CTU. Lemmas were added that place the open CTU's bursts at the tail
+  of the burst queue, count the retired bursts of the CTU at its head and
+  give every CTU in the queue from three to four bursts. With them the
+  induction step is undecided. Runs of 5 to 40 minutes with yices, boolector
+  and bitwuzla at depths 2 and 4 were stopped unfinished, among them runs with
+  one slot in place of two and with records of at most 15 leaves. ``abc pdr``
+  without the lemmas, alone or after ``scorr``, did not converge in runs of 3
+  to 11 minutes, at these sizes, with CTU indices below 2 and records of at
+  most two leaves, or with at most two CTUs unacknowledged. The best result is
+  the bounded check of ``acks_bounded``, which covers the first CTU of a
+  stream only. The record writer twin checks the same properties for every
+  CTU in simulation.
 - The record writer proofs use two slots, CTU indices below 4 and records of
   at most 20 leaves, and compare data, POC and addresses in the bits the
   generator varies.

@@ -1,6 +1,8 @@
 # bursts, beats: k-induction of depth 3
 # notify: k-induction of depth 4, with the retirement of the burst queue cut free
 # acks: k-induction of depth 4, not closed (base case only)
+# acks_bounded: the acks assertions without the lemmas, bounded at 40 cycles, which take in
+# the first acknowledgement (cycle 38 at the earliest)
 # The input skid is replaced by a pass-through, whose streams include every stream of the
 # proved skid, and the ready of the queues that carry none of a task's items is cut free.
 # The lemmas name the writer's registers. Sizes: two of the four slots, CTU indices
@@ -9,10 +11,16 @@
 bursts
 beats
 acks
+acks_bounded
 notify
 
 [options]
-mode prove
+bursts: mode prove
+beats: mode prove
+acks: mode prove
+notify: mode prove
+acks_bounded: mode bmc
+acks_bounded: depth 40
 bursts: depth 3
 beats: depth 3
 notify: depth 4
@@ -22,17 +30,20 @@ acks: depth 4
 bursts: smtbmc yices
 beats: smtbmc yices
 acks: smtbmc yices
+acks_bounded: abc bmc3
 notify: smtbmc yices
 
 [script]
 bursts: read_slang -G CHECK_BEATS=0 -G CHECK_ACKS=0 -G CHECK_NOTIFY=0 -G SLOTS_USED=2 -G INDEX_W=2 -G LEAVES_MAX=20 --top fme_record_writer_props fme_pkg.sv fme_fifo.sv fme_skid_pass.sv fme_record_writer.sv fme_record_writer_props.sv
 beats: read_slang -G CHECK_BURSTS=0 -G CHECK_ACKS=0 -G CHECK_NOTIFY=0 -G SLOTS_USED=2 -G INDEX_W=2 -G LEAVES_MAX=20 --top fme_record_writer_props fme_pkg.sv fme_fifo.sv fme_skid_pass.sv fme_record_writer.sv fme_record_writer_props.sv
 acks: read_slang -G CHECK_BURSTS=0 -G CHECK_BEATS=0 -G CHECK_NOTIFY=0 -G SLOTS_USED=2 -G INDEX_W=2 -G LEAVES_MAX=20 --top fme_record_writer_props fme_pkg.sv fme_fifo.sv fme_skid_pass.sv fme_record_writer.sv fme_record_writer_props.sv
+acks_bounded: read_slang -G LEMMAS=0 -G CHECK_BURSTS=0 -G CHECK_BEATS=0 -G CHECK_NOTIFY=0 -G SLOTS_USED=2 -G INDEX_W=2 -G LEAVES_MAX=20 --top fme_record_writer_props fme_pkg.sv fme_fifo.sv fme_skid_pass.sv fme_record_writer.sv fme_record_writer_props.sv
 notify: read_slang -G CUT_RETIRE=1 -G CHECK_BURSTS=0 -G CHECK_BEATS=0 -G CHECK_ACKS=0 -G SLOTS_USED=2 -G INDEX_W=2 -G LEAVES_MAX=20 --top fme_record_writer_props fme_pkg.sv fme_fifo.sv fme_skid_pass.sv fme_record_writer.sv fme_record_writer_props.sv
 hierarchy -top fme_record_writer_props
 bursts: cutpoint fme_record_writer_props/w:u_writer.burst_fifo_ready fme_record_writer_props/w:u_writer.ctu_fifo_ready
 beats: cutpoint fme_record_writer_props/w:u_writer.burst_fifo_ready fme_record_writer_props/w:u_writer.ctu_fifo_ready
 acks: cutpoint fme_record_writer_props/w:u_writer.aw_fifo_ready fme_record_writer_props/w:u_writer.w_fifo_ready
+acks_bounded: cutpoint fme_record_writer_props/w:u_writer.aw_fifo_ready fme_record_writer_props/w:u_writer.w_fifo_ready
 notify: cutpoint fme_record_writer_props/w:u_writer.aw_fifo_ready fme_record_writer_props/w:u_writer.w_fifo_ready fme_record_writer_props/w:u_writer.burst_retire
 prep -top fme_record_writer_props
 async2sync

@@ -6,6 +6,7 @@ module fme_record_writer_props
     parameter bit CHECK_ACKS   = 1'b1,
     parameter bit CHECK_NOTIFY = 1'b1,
     parameter bit CUT_RETIRE   = 1'b0,
+    parameter bit LEMMAS       = 1'b1,
     parameter int LEAVES_MAX   = 64,
     parameter int SLOTS_USED   = SLOT_COUNT,
     parameter int INDEX_W      = CTU_INDEX_W
@@ -155,6 +156,10 @@ module fme_record_writer_props
   logic      [      OpenW-1:0] ctu_b_own_q;
   logic                        ctu_is_beat;
   logic                        ctu_b_hit;
+  logic      [      OpenW-1:0] open_pushed;
+  logic      [      OpenW-1:0] burst_tail;
+  logic      [      OpenW-1:0] head_retired_q;
+  logic                        burst_runs_ok;
 
   // reset in the first cycle only
   logic                        reset_done_q = 1'b0;
@@ -537,6 +542,61 @@ module fme_record_writer_props
     end
   end
 
+  // Bursts of the open CTU, trailing entries of the burst queue that end no CTU, and
+  // bursts of the head CTU already retired.
+  always_comb begin
+    if (!ctu_open_q) begin
+      open_pushed = '0;
+    end else if (phase_q == PHASE_MFIELD) begin
+      open_pushed = 1;
+    end else if (phase_q == PHASE_DEC) begin
+      open_pushed = 1 + OpenW'(beat_q != '0);
+    end else begin
+      open_pushed = 2 + ((beat_q == '0) ? '0 : OpenW'((beat_q - 1'b1) >> 4) + 1'b1);
+    end
+  end
+
+  always_comb begin
+    logic trailing;
+    burst_tail = '0;
+    trailing = 1'b1;
+    for (int i = 15; i >= 0; i--) begin
+      if (burst_valid[i] && trailing) begin
+        if (burst_end[i]) begin
+          trailing = 1'b0;
+        end else begin
+          burst_tail = burst_tail + 1'b1;
+        end
+      end
+    end
+  end
+
+  // every CTU in the queue has from three bursts to the most its leaves allow
+  always_comb begin
+    logic [OpenW-1:0] run;
+    burst_runs_ok = 1'b1;
+    run = head_retired_q;
+    for (int i = 0; i < 16; i++) begin
+      if (burst_valid[i]) begin
+        run = run + 1'b1;
+        if (burst_end[i]) begin
+          if (run < OpenW'(3) || run > OpenW'(2 + (LEAVES_MAX + 16) / 16)) begin
+            burst_runs_ok = 1'b0;
+          end
+          run = '0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_retired_q <= '0;
+    end else if (u_writer.burst_retire) begin
+      head_retired_q <= u_writer.burst_head.ctu_end ? '0 : head_retired_q + 1'b1;
+    end
+  end
+
   always_comb begin
     done_errors = '0;
     done_errors_ahead = '0;
@@ -563,18 +623,20 @@ module fme_record_writer_props
   always @(posedge clk) begin
     if (rst_n) begin
       // Lemmas for the induction on the generator's position. They and the lemmas below
-      // name the writer's registers, so they change with it.
-      assert (phase_q == PHASE_MFIELD || phase_q == PHASE_DEC || phase_q == PHASE_RECORD);
-      assert (u_writer.in_beat_count_q == beat_q);
-      assert (32'(slot_q) < SLOTS_USED && 32'(index_q) < (1 << INDEX_W));
-      if (phase_q == PHASE_RECORD && beat_q != '0) begin
-        assert (u_writer.in_record_leaves_q == leaves_q);
-      end
-      if (phase_q != PHASE_RECORD) begin
-        assert (beat_q <= BeatW'(15));
-      end else begin
-        assert (beat_q == '0 || (leaves_q != '0 && leaves_q <= BeatW'(LEAVES_MAX) &&
-                           beat_q <= leaves_q));
+      // name the writer's registers, so they change with it. Bounded runs leave them out.
+      if (LEMMAS) begin
+        assert (phase_q == PHASE_MFIELD || phase_q == PHASE_DEC || phase_q == PHASE_RECORD);
+        assert (u_writer.in_beat_count_q == beat_q);
+        assert (32'(slot_q) < SLOTS_USED && 32'(index_q) < (1 << INDEX_W));
+        if (phase_q == PHASE_RECORD && beat_q != '0) begin
+          assert (u_writer.in_record_leaves_q == leaves_q);
+        end
+        if (phase_q != PHASE_RECORD) begin
+          assert (beat_q <= BeatW'(15));
+        end else begin
+          assert (beat_q == '0 || (leaves_q != '0 && leaves_q <= BeatW'(LEAVES_MAX) &&
+                             beat_q <= leaves_q));
+        end
       end
 
       if (CHECK_BURSTS) begin
@@ -656,7 +718,7 @@ module fme_record_writer_props
         end
       end
 
-      if (CHECK_ACKS) begin
+      if (CHECK_ACKS && LEMMAS) begin
         // lemmas on the burst queue and the response bits
         for (int slot = 0; slot < SLOT_COUNT; slot++) begin
           assert (slot_unanswered_q[slot] <= slot_entries[slot]);
@@ -680,6 +742,18 @@ module fme_record_writer_props
             assert (u_writer.response_done_q[burst_slot[i]][burst_seq[i]] == burst_answered[i]);
           end
         end
+        // the open CTU's bursts trail the queue, behind the last CTU end
+        if (ctu_ends == '0) begin
+          assert (32'(u_writer.u_burst_fifo.fifo_count_q) + 32'(head_retired_q) ==
+                  32'(open_pushed));
+        end else begin
+          assert (burst_tail == open_pushed);
+        end
+        if (u_writer.ctu_err_q) begin
+          assert (head_retired_q != '0);
+        end
+        assert (head_retired_q < OpenW'(2 + (LEAVES_MAX + 16) / 16));
+        assert (burst_runs_ok);
         if (ctu_armed_q && !ctu_acked_q) begin
           assert (32'(ctu_bpos_q) + 32'(ctu_left_q) <= 32'(u_writer.u_burst_fifo.fifo_count_q));
           assert (ctu_left_q <= ctu_pushed_q && ctu_pushed_q <= OpenW'(2 + (LEAVES_MAX + 16) / 16));
@@ -739,7 +813,7 @@ module fme_record_writer_props
 
       end
 
-      if (CHECK_NOTIFY || CHECK_ACKS) begin
+      if ((CHECK_NOTIFY || CHECK_ACKS) && LEMMAS) begin
         // lemmas on the notify and done queues
         assert (u_writer.u_ctu_fifo.fifo_count_q <= 4'd8);
         assert (u_writer.u_done_fifo.fifo_count_q <= u_writer.u_ctu_fifo.fifo_count_q);

@@ -215,8 +215,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   and the required cover point fails until then. Partial write strobes are
   not tested on RING_TAIL, W1C or write-only registers. The doorbell-during-
   abort cover point can undercount when two contexts abort at once.
-- The record writer's acknowledgement proof does not close (`FORMAL_KNOWN`);
-  its simulation twin checks it. The record writer is proved at small sizes,
+- The record writer's acknowledgement proof does not close (`FORMAL_KNOWN`).
+  With the added lemmas its induction step is undecided, and pdr without them
+  does not converge (doc/formal.rst). The best result is a bounded check to 40
+  cycles, which reaches only the first CTU's acknowledgement, and the
+  simulation twin checks every CTU. The record writer is proved at small sizes,
   the job unit with one context, and completion-entry order and the QP table
   row given at dispatch are checked in simulation only. The AXI manager's read
   proof bounds the bursts on the bus but not the requests held in its client
