@@ -265,8 +265,8 @@ Limits
   ends a CTU. Lemmas were added that place the open CTU's bursts at the tail
   of the burst queue, count the retired bursts of the CTU at its head and
   give every CTU in the queue from three to four bursts. With them the
-  induction step is undecided. Runs of 5 to 40 minutes with yices, boolector
-  and bitwuzla at depths 2 and 4 were stopped unfinished, among them runs with
+  induction step is undecided. Runs of 5 to 40 minutes with yices, boolector,
+  bitwuzla and z3 at depths 2 and 4 were stopped unfinished, among them runs with
   one slot in place of two and with records of at most 15 leaves. ``abc pdr``
   without the lemmas, alone or after ``scorr``, did not converge in runs of 3
   to 11 minutes, at these sizes, with CTU indices below 2 and records of at
