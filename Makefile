@@ -248,7 +248,7 @@ PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
 LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
-# blocks whose pins set their size: the temporal classifier takes the whole motion result
+# blocks whose pins set their size: the temporal classifier takes the slot table and the CTU open
 PNR_FLOW_fme_temporal ?= CORE_UTILIZATION=10 PLACE_DENSITY=0.30 IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)

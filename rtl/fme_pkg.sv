@@ -235,7 +235,7 @@ package fme_pkg;
   typedef logic [FULL_ROW_SAMPLES-1:0][SAMPLE_W-1:0] win_full_row_t;
   typedef logic [DEC_COLUMN_SAMPLES-1:0][SAMPLE_W-1:0] win_dec_column_t;
 
-  // motion search results of one CTU
+  // motion search results of one CTU, as the models see them
   typedef struct packed {
     ctu_tag_t                                     tag;
     logic [REF_COUNT-1:0]                         searched;
@@ -271,6 +271,27 @@ package fme_pkg;
 
   typedef part_result_t [RESULT_SLOTS-1:0] result_word_t;
   typedef logic [RESULT_WORD_ADDR_W-1:0] result_addr_t;
+
+  // store words as the motion search writes them, one half a reference
+  localparam int RESULT_HALF_SLOTS = RESULT_SLOTS / REF_COUNT;
+  localparam int RESULT_PART_WORDS = 37;
+
+  typedef part_result_t [RESULT_HALF_SLOTS-1:0] result_half_t;
+
+  typedef struct packed {
+    logic                         last;
+    logic                         view;
+    logic [REF_COUNT-1:0]         half;
+    result_addr_t                 word;
+    result_half_t [REF_COUNT-1:0] data;
+  } result_write_t;
+
+  // fields of a CTU handed over when the motion search opens it at the classifier
+  typedef struct packed {
+    motion_head_t          head;
+    nbr_snapshot_t         nbr;
+    mv_t [BLOCK_COUNT-1:0] colmv0;
+  } motion_open_t;
 
   // analysis of one CTU
   typedef struct packed {

@@ -161,9 +161,11 @@ module fme_top
   win_dec_column_t                                        win_me_dec_column;
 
   // results
-  logic                                                   me_tc_result_valid;
-  logic                                                   me_tc_result_ready;
-  motion_result_t                                         me_tc_result;
+  logic                                                   me_tc_open_valid;
+  logic                                                   tc_me_open_ready;
+  motion_open_t                                           me_tc_open;
+  logic                                                   me_tc_write_valid;
+  result_write_t                                          me_tc_write;
   logic                                                   tc_dec_result_valid;
   logic                                                   tc_dec_result_ready;
   classified_t                                            tc_dec_result;
@@ -507,9 +509,11 @@ module fme_top
       .me_win_dec_req_valid (me_win_dec_req_valid),
       .me_win_dec_req       (me_win_dec_req),
       .win_me_dec_column    (win_me_dec_column),
-      .me_tc_result_valid   (me_tc_result_valid),
-      .me_tc_result_ready   (me_tc_result_ready),
-      .me_tc_result         (me_tc_result)
+      .me_tc_open_valid     (me_tc_open_valid),
+      .tc_me_open_ready     (tc_me_open_ready),
+      .me_tc_open           (me_tc_open),
+      .me_tc_write_valid    (me_tc_write_valid),
+      .me_tc_write          (me_tc_write)
   );
 
   // temporal classifier
@@ -517,9 +521,11 @@ module fme_top
       .clk                (clk),
       .rst_n              (core_rst_n),
       .job_slot_cfg       (job_slot_cfg),
-      .me_tc_result_valid (me_tc_result_valid),
-      .me_tc_result_ready (me_tc_result_ready),
-      .me_tc_result       (me_tc_result),
+      .me_tc_open_valid   (me_tc_open_valid),
+      .tc_me_open_ready   (tc_me_open_ready),
+      .me_tc_open         (me_tc_open),
+      .me_tc_write_valid  (me_tc_write_valid),
+      .me_tc_write        (me_tc_write),
       .tc_dec_result_valid(tc_dec_result_valid),
       .tc_dec_result_ready(tc_dec_result_ready),
       .tc_dec_result      (tc_dec_result),

@@ -15,9 +15,11 @@ bind fme_motion fme_motion_checker u_fme_motion_checker (
     .me_win_full_req      (me_win_full_req),
     .me_win_dec_req_valid (me_win_dec_req_valid),
     .me_win_dec_req       (me_win_dec_req),
-    .me_tc_result_valid   (me_tc_result_valid),
-    .me_tc_result_ready   (me_tc_result_ready),
-    .me_tc_result         (me_tc_result)
+    .me_tc_open_valid     (me_tc_open_valid),
+    .tc_me_open_ready     (tc_me_open_ready),
+    .me_tc_open           (me_tc_open),
+    .me_tc_write_valid    (me_tc_write_valid),
+    .me_tc_write          (me_tc_write)
 );
 `endif
 

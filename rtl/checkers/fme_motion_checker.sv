@@ -17,9 +17,11 @@ module fme_motion_checker
     input win_full_req_t                  me_win_full_req,
     input logic                           me_win_dec_req_valid,
     input win_dec_req_t                   me_win_dec_req,
-    input logic                           me_tc_result_valid,
-    input logic                           me_tc_result_ready,
-    input motion_result_t                 me_tc_result
+    input logic                           me_tc_open_valid,
+    input logic                           tc_me_open_ready,
+    input motion_open_t                   me_tc_open,
+    input logic                           me_tc_write_valid,
+    input result_write_t                  me_tc_write
 );
 
   localparam int READ_LATENCY = (WIN_FULL_LATENCY > WIN_DEC_LATENCY) ?
@@ -29,12 +31,15 @@ module fme_motion_checker
   int unsigned                    checker_tokens_q;
   int unsigned                    checker_dones_q;
   int unsigned                    checker_releases_q;
-  int unsigned                    checker_results_q;
+  int unsigned                    checker_opens_q;
+  int unsigned                    checker_closes_q;
   logic                           checker_token_take;
-  logic                           checker_result_take;
+  logic                           checker_open_fire;
+  logic                           checker_close;
 
-  assign checker_token_take  = sf_me_token_valid && sf_me_token_ready;
-  assign checker_result_take = me_tc_result_valid && me_tc_result_ready;
+  assign checker_token_take = sf_me_token_valid && sf_me_token_ready;
+  assign checker_open_fire  = me_tc_open_valid && tc_me_open_ready;
+  assign checker_close      = me_tc_write_valid && me_tc_write.last;
 
   // window reads still in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -53,12 +58,14 @@ module fme_motion_checker
       checker_tokens_q   <= 0;
       checker_dones_q    <= 0;
       checker_releases_q <= 0;
-      checker_results_q  <= 0;
+      checker_opens_q    <= 0;
+      checker_closes_q   <= 0;
     end else begin
       checker_tokens_q   <= checker_tokens_q + 32'(checker_token_take);
       checker_dones_q    <= checker_dones_q + 32'(me_win_ctu_done);
       checker_releases_q <= checker_releases_q + 32'(me_sf_release);
-      checker_results_q  <= checker_results_q + 32'(checker_result_take);
+      checker_opens_q    <= checker_opens_q + 32'(checker_open_fire);
+      checker_closes_q   <= checker_closes_q + 32'(checker_close);
     end
   end
 
@@ -80,7 +87,8 @@ module fme_motion_checker
         me_win_ctu_done,
         me_win_full_req_valid,
         me_win_dec_req_valid,
-        me_tc_result_valid
+        me_tc_open_valid,
+        me_tc_write_valid
       }
   ))
   else $error("motion: unknown control output");
@@ -91,11 +99,27 @@ module fme_motion_checker
   ))
   else $error("motion: token changed while stalled");
 
-  motion_result_stable_a :
-  assert property (me_tc_result_valid && !me_tc_result_ready |=> me_tc_result_valid && $stable(
-      me_tc_result
+  motion_open_stable_a :
+  assert property (me_tc_open_valid && !tc_me_open_ready |=> me_tc_open_valid && $stable(
+      me_tc_open
   ))
-  else $error("motion: result changed while stalled");
+  else $error("motion: CTU open changed while stalled");
+
+  motion_write_known_a :
+  assert property (me_tc_write_valid |-> !$isunknown(
+      {me_tc_write.last, me_tc_write.view, me_tc_write.half, me_tc_write.word}
+  ))
+  else $error("motion: store write with unknown control");
+
+  // one CTU open at the classifier at a time, and writes only while it is
+  motion_open_order_a :
+  assert property (checker_open_fire |-> checker_closes_q == checker_opens_q &&
+                   checker_opens_q < checker_tokens_q)
+  else $error("motion: CTU opened before the last one closed or before its token");
+
+  motion_write_open_a :
+  assert property (me_tc_write_valid |-> checker_closes_q < checker_opens_q)
+  else $error("motion: store write with no CTU open");
 
   // window reads wait for the ready bits of the head CTU
   motion_dec_ready_a :
@@ -132,9 +156,9 @@ module fme_motion_checker
   assert property (me_sf_release |-> checker_releases_q < checker_tokens_q)
   else $error("motion: more releases than tokens");
 
-  motion_result_count_a :
-  assert property (checker_result_take |-> checker_results_q < checker_dones_q + 32'(me_win_ctu_done))
-  else $error("motion: result before its CTU finished");
+  motion_done_closed_a :
+  assert property (me_win_ctu_done |-> checker_dones_q < checker_opens_q)
+  else $error("motion: CTU done before it was opened");
 
   motion_source_read_a :
   assert property (me_sf_rd_en |-> checker_releases_q < checker_tokens_q)

@@ -5,9 +5,11 @@ module fme_temporal_checker
 (
     input logic                 clk,
     input logic                 rst_n,
-    input logic                 me_tc_result_valid,
-    input logic                 me_tc_result_ready,
-    input motion_result_t       me_tc_result,
+    input logic                 me_tc_open_valid,
+    input logic                 tc_me_open_ready,
+    input motion_open_t         me_tc_open,
+    input logic                 me_tc_write_valid,
+    input logic                 tc_open,
     input logic                 tc_dec_result_valid,
     input logic                 tc_dec_result_ready,
     input classified_t          tc_dec_result,
@@ -24,10 +26,10 @@ module fme_temporal_checker
   logic              checker_flags_ok;
   int unsigned       checker_count_q;
 
-  assign checker_in_fire = me_tc_result_valid && me_tc_result_ready;
+  assign checker_in_fire = me_tc_open_valid && tc_me_open_ready;
   assign checker_out_fire = tc_dec_result_valid && tc_dec_result_ready;
   assign checker_controls = {
-    me_tc_result_valid, me_tc_result_ready, tc_dec_result_valid, tc_dec_result_ready
+    me_tc_open_valid, tc_me_open_ready, tc_dec_result_valid, tc_dec_result_ready
   };
 
   // results held in_picture the classifier
@@ -73,10 +75,14 @@ module fme_temporal_checker
   else $error("temporal: unknown handshake");
 
   temporal_in_held_a :
-  assert property (me_tc_result_valid && !me_tc_result_ready |=> me_tc_result_valid && $stable(
-      me_tc_result
+  assert property (me_tc_open_valid && !tc_me_open_ready |=> me_tc_open_valid && $stable(
+      me_tc_open
   ))
-  else $error("temporal: motion result dropped or changed while stalled");
+  else $error("temporal: CTU open dropped or changed while stalled");
+
+  temporal_write_open_a :
+  assert property (me_tc_write_valid |-> tc_open)
+  else $error("temporal: store write with no CTU open");
 
   temporal_out_held_a :
   assert property (tc_dec_result_valid && !tc_dec_result_ready |=> tc_dec_result_valid && $stable(
@@ -102,7 +108,7 @@ module fme_temporal_checker
   else $error("temporal: stored entry %b not full %b", tc_stored, tc_full);
 
   temporal_full_c :
-  cover property (!me_tc_result_ready);
+  cover property (me_tc_open_valid && !tc_me_open_ready);
 
   // verilator lint_on SYNCASYNCNET
 
@@ -116,9 +122,11 @@ endmodule
 bind fme_temporal fme_temporal_checker u_fme_temporal_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .me_tc_result_valid(me_tc_result_valid),
-    .me_tc_result_ready(me_tc_result_ready),
-    .me_tc_result(me_tc_result),
+    .me_tc_open_valid(me_tc_open_valid),
+    .tc_me_open_ready(tc_me_open_ready),
+    .me_tc_open(me_tc_open),
+    .me_tc_write_valid(me_tc_write_valid),
+    .tc_open(tc_open_q),
     .tc_dec_result_valid(tc_dec_result_valid),
     .tc_dec_result_ready(tc_dec_result_ready),
     .tc_dec_result(tc_dec_result),

@@ -5,9 +5,14 @@ module fme_temporal
     input  logic                            clk,
     input  logic                            rst_n,
     input  slot_t          [SLOT_COUNT-1:0] job_slot_cfg,
-    input  logic                            me_tc_result_valid,
-    output logic                            me_tc_result_ready,
-    input  motion_result_t                  me_tc_result,
+    input  logic                            me_tc_open_valid,
+    output logic                            tc_me_open_ready,
+    // The classifier reads reference 0's left and above vectors of the snapshot only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  motion_open_t                    me_tc_open,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            me_tc_write_valid,
+    input  result_write_t                   me_tc_write,
     output logic                            tc_dec_result_valid,
     input  logic                            tc_dec_result_ready,
     output classified_t                     tc_dec_result,
@@ -17,8 +22,9 @@ module fme_temporal
 );
 
   localparam int ENTRY_COUNT = 2;
-  localparam int STORE_DEPTH = ENTRY_COUNT * RESULT_WORDS;
-  localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int STORE_ADDR_W = 1 + RESULT_WORD_ADDR_W;
+  localparam int STORE_DEPTH = 2 ** STORE_ADDR_W;
+  localparam int TILE_ROW_W = DEC_TILE * SAMPLE_W;
   localparam int LANE_COUNT = 4;
   localparam int SUM16_W = MV_W + 2;
   localparam int SUM32_W = MV_W + 4;
@@ -54,8 +60,8 @@ module fme_temporal
     mv_component_t mvy;
   } neighbour_t;
 
-  // reference 0 vectors the classifier reads, kept in registers because the sums read
-  // every block at once
+  // reference 0 vectors of the entry being filled or classified, kept in registers because
+  // the sums read every block at once
   typedef struct packed {
     vector_t [NODE_BASE_8-1:0] upper;
     vector_t [BLOCK_COUNT-1:0] block;
@@ -66,25 +72,24 @@ module fme_temporal
 
   // entry storage
   motion_head_t                                              tc_head_q         [ENTRY_COUNT];
-  view_t                                                     tc_view_q         [ENTRY_COUNT];
+  view_t                                                     tc_view_q;
   temporal_class_t [           NODE_COUNT-1:0]               tc_flags_q        [ENTRY_COUNT];
   logic            [          ENTRY_COUNT-1:0]               tc_full_q;
+  logic            [          ENTRY_COUNT-1:0]               tc_viewed_q;
   logic            [          ENTRY_COUNT-1:0]               tc_stored_q;
   logic            [          ENTRY_COUNT-1:0]               tc_classified_q;
+  logic                                                      tc_open_q;
   logic                                                      tc_write_ptr_q;
   logic                                                      tc_read_ptr_q;
   logic                                                      tc_classify_ptr_q;
-  logic                                                      tc_in_fire;
-  logic                                                      tc_in_start;
-  view_t                                                     tc_in_view;
-  result_word_t    [2**RESULT_WORD_ADDR_W-1:0]               tc_in_words;
+  logic                                                      tc_open_fire;
 
   // result store
-  logic                                                      tc_copy_active_q;
-  result_addr_t                                              tc_copy_word_q;
-  logic                                                      tc_copy_last;
   logic            [         STORE_ADDR_W-1:0]               tc_store_wr_addr;
   logic            [         STORE_ADDR_W-1:0]               tc_store_rd_addr;
+  result_half_t    [            REF_COUNT-1:0]               tc_store_rd_half;
+  result_addr_t                                              tc_rd_word_q;
+  logic            [            REF_COUNT-1:0]               tc_rd_searched_q;
   logic                                                      tc_out_fire;
   logic                                                      tc_classify_done;
 
@@ -158,13 +163,12 @@ module fme_temporal
   temporal_class_t                                           tc_class;
 
   // entry handshakes
-  // An entry turns full when its copy into the store starts, so the classifier runs from
-  // the registered view while the words are written. The result is taken from the motion
-  // search with the last word.
-  assign tc_in_start = me_tc_result_valid && !tc_copy_active_q && !tc_full_q[tc_write_ptr_q];
-  assign tc_copy_last = tc_copy_word_q == result_addr_t'(RESULT_WORDS - 1);
-  assign me_tc_result_ready = tc_copy_active_q && tc_copy_last;
-  assign tc_in_fire = me_tc_result_valid && me_tc_result_ready;
+  // A CTU is opened with its head and neighbours, then the motion search writes its store
+  // words without a stall. A new CTU is taken only while an entry is free and every held
+  // entry is classified, because the view holds one CTU.
+  assign tc_me_open_ready = !tc_open_q && !tc_full_q[tc_write_ptr_q] &&
+      ((tc_full_q & ~tc_classified_q) == '0);
+  assign tc_open_fire = me_tc_open_valid && tc_me_open_ready;
   assign tc_dec_result_valid = tc_full_q[tc_read_ptr_q] && tc_stored_q[tc_read_ptr_q] &&
       tc_classified_q[tc_read_ptr_q];
   assign tc_out_fire = tc_dec_result_valid && tc_dec_result_ready;
@@ -175,25 +179,25 @@ module fme_temporal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tc_full_q         <= '0;
+      tc_viewed_q       <= '0;
       tc_stored_q       <= '0;
       tc_classified_q   <= '0;
+      tc_open_q         <= 1'b0;
       tc_write_ptr_q    <= 1'b0;
       tc_read_ptr_q     <= 1'b0;
       tc_classify_ptr_q <= 1'b0;
-      tc_copy_active_q  <= 1'b0;
-      tc_copy_word_q    <= '0;
     end else begin
-      if (tc_in_start) begin
+      if (tc_open_fire) begin
         tc_full_q[tc_write_ptr_q] <= 1'b1;
-        tc_copy_active_q          <= 1'b1;
-        tc_copy_word_q            <= '0;
-      end else if (tc_copy_active_q) begin
-        tc_copy_word_q <= tc_copy_word_q + 1'b1;
+        tc_open_q                 <= 1'b1;
       end
-      if (tc_in_fire) begin
+      if (me_tc_write_valid && (me_tc_write.view || me_tc_write.last)) begin
+        tc_viewed_q[tc_write_ptr_q] <= 1'b1;
+      end
+      if (me_tc_write_valid && me_tc_write.last) begin
         tc_stored_q[tc_write_ptr_q] <= 1'b1;
         tc_write_ptr_q              <= !tc_write_ptr_q;
-        tc_copy_active_q            <= 1'b0;
+        tc_open_q                   <= 1'b0;
       end
       if (tc_classify_done) begin
         tc_classified_q[tc_classify_ptr_q] <= 1'b1;
@@ -201,6 +205,7 @@ module fme_temporal
       end
       if (tc_out_fire) begin
         tc_full_q[tc_read_ptr_q]       <= 1'b0;
+        tc_viewed_q[tc_read_ptr_q]     <= 1'b0;
         tc_stored_q[tc_read_ptr_q]     <= 1'b0;
         tc_classified_q[tc_read_ptr_q] <= 1'b0;
         tc_read_ptr_q                  <= !tc_read_ptr_q;
@@ -208,87 +213,101 @@ module fme_temporal
     end
   end
 
-  // view and store words of an incoming result
-  always_comb begin
-    for (int node = 0; node < NODE_BASE_8; node++) begin
-      tc_in_view.upper[node].mvx = me_tc_result.part[0][node_part(node_t'(node), 0)].mvx;
-      tc_in_view.upper[node].mvy = me_tc_result.part[0][node_part(node_t'(node), 0)].mvy;
-    end
-    for (int z = 0; z < BLOCK_COUNT; z++) begin
-      tc_in_view.block[z].mvx     = me_tc_result.part[0][PART_BASE_8+z].mvx;
-      tc_in_view.block[z].mvy     = me_tc_result.part[0][PART_BASE_8+z].mvy;
-      tc_in_view.colocated[z].mvx = me_tc_result.colmv0[z].mvx;
-      tc_in_view.colocated[z].mvy = me_tc_result.colmv0[z].mvy;
-    end
-    for (int index = 0; index < 8; index++) begin
-      tc_in_view.left[index].mvx  = me_tc_result.nbr.left[0][index].mvx;
-      tc_in_view.left[index].mvy  = me_tc_result.nbr.left[0][index].mvy;
-      tc_in_view.above[index].mvx = me_tc_result.nbr.above[0][index].mvx;
-      tc_in_view.above[index].mvy = me_tc_result.nbr.above[0][index].mvy;
+  always_ff @(posedge clk) begin
+    if (tc_open_fire) begin
+      tc_head_q[tc_write_ptr_q] <= me_tc_open.head;
     end
   end
 
-  always_comb begin
-    for (int node = 0; node < NODE_BASE_8; node++) begin
-      for (int reference = 0; reference < REF_COUNT; reference++) begin
-        for (int unit = 0; unit < UNIT_COUNT; unit++) begin
-          tc_in_words[node][UNIT_COUNT*reference+unit] =
-              me_tc_result.part[reference][node_part(node_t'(node), unit)];
+  // view of the open CTU, from its head and from its reference-0 node and block words
+  always_ff @(posedge clk) begin
+    if (tc_open_fire) begin
+      for (int z = 0; z < BLOCK_COUNT; z++) begin
+        tc_view_q.colocated[z].mvx <= me_tc_open.colmv0[z].mvx;
+        tc_view_q.colocated[z].mvy <= me_tc_open.colmv0[z].mvy;
+      end
+      for (int index = 0; index < 8; index++) begin
+        tc_view_q.left[index].mvx  <= me_tc_open.nbr.left[0][index].mvx;
+        tc_view_q.left[index].mvy  <= me_tc_open.nbr.left[0][index].mvy;
+        tc_view_q.above[index].mvx <= me_tc_open.nbr.above[0][index].mvx;
+        tc_view_q.above[index].mvy <= me_tc_open.nbr.above[0][index].mvy;
+      end
+    end
+    if (me_tc_write_valid && me_tc_write.half[0]) begin
+      for (int node = 0; node < NODE_BASE_8; node++) begin
+        if (me_tc_write.word == result_addr_t'(node)) begin
+          tc_view_q.upper[node].mvx <= me_tc_write.data[0][0].mvx;
+          tc_view_q.upper[node].mvy <= me_tc_write.data[0][0].mvy;
+        end
+      end
+      for (int quad = 0; quad < 16; quad++) begin
+        if (me_tc_write.word == result_addr_t'(RESULT_QUAD_BASE + quad)) begin
+          for (int position = 0; position < 4; position++) begin
+            tc_view_q.block[block_z({quad[0], position[1:0]}, quad[3:1])].mvx <=
+                me_tc_write.data[0][position].mvx;
+            tc_view_q.block[block_z({quad[0], position[1:0]}, quad[3:1])].mvy <=
+                me_tc_write.data[0][position].mvy;
+          end
         end
       end
     end
-    for (int quad = 0; quad < 16; quad++) begin
-      tc_in_words[RESULT_QUAD_BASE+quad][RESULT_SLOTS-1:REF_COUNT*4] = '0;
-      for (int position = 0; position < 4; position++) begin
-        for (int reference = 0; reference < REF_COUNT; reference++) begin
-          tc_in_words[RESULT_QUAD_BASE+quad][REF_COUNT*position+reference] =
-              me_tc_result.part[reference][PART_BASE_8+int'(block_z({quad[0], position[1:0]},
-                                                                    quad[3:1]))];
-        end
-      end
-    end
-    for (int pair = 0; pair < DEC_TILE / 2; pair++) begin
-      tc_in_words[RESULT_TILE_BASE+pair] = result_word_t'(
-          $bits(result_word_t)'({me_tc_result.dec_tile[2*pair+1], me_tc_result.dec_tile[2*pair]}));
-    end
-    for (int word = RESULT_WORDS; word < 2 ** RESULT_WORD_ADDR_W; word++) begin
-      tc_in_words[word] = '0;
-    end
+  end
+
+  // result store, one RAM a reference, read by the decision unit from the entry it holds
+  assign tc_store_wr_addr = {tc_write_ptr_q, me_tc_write.word};
+  assign tc_store_rd_addr = {tc_read_ptr_q, dec_tc_rd_word};
+
+  for (genvar r = 0; r < REF_COUNT; r++) begin : g_store
+    fme_ram_1r1w #(
+        .DEPTH(STORE_DEPTH),
+        .WIDTH($bits(result_half_t))
+    ) u_store (
+        .clk          (clk),
+        .ram_rd_en_i  (dec_tc_rd_en),
+        .ram_rd_addr_i(tc_store_rd_addr),
+        .ram_rd_data_o(tc_store_rd_half[r]),
+        .ram_wr_en_i  (me_tc_write_valid && me_tc_write.half[r]),
+        .ram_wr_addr_i(tc_store_wr_addr),
+        .ram_wr_data_i(me_tc_write.data[r])
+    );
   end
 
   always_ff @(posedge clk) begin
-    if (tc_in_start) begin
-      tc_head_q[tc_write_ptr_q] <= '{
-          tag: me_tc_result.tag,
-          searched: me_tc_result.searched,
-          anchor: me_tc_result.anchor
-      };
-      tc_view_q[tc_write_ptr_q] <= tc_in_view;
+    if (dec_tc_rd_en) begin
+      tc_rd_word_q     <= dec_tc_rd_word;
+      tc_rd_searched_q <= tc_head_q[tc_read_ptr_q].searched;
     end
   end
 
-  // result store, read by the decision unit from the entry it holds
-  assign tc_store_wr_addr = STORE_ADDR_W'(tc_copy_word_q) +
-      (tc_write_ptr_q ? STORE_ADDR_W'(RESULT_WORDS) : '0);
-  assign tc_store_rd_addr = STORE_ADDR_W'(dec_tc_rd_word) +
-      (tc_read_ptr_q ? STORE_ADDR_W'(RESULT_WORDS) : '0);
-
-  fme_ram_1r1w #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH($bits(result_word_t))
-  ) u_store (
-      .clk          (clk),
-      .ram_rd_en_i  (dec_tc_rd_en),
-      .ram_rd_addr_i(tc_store_rd_addr),
-      .ram_rd_data_o(tc_dec_rd_data),
-      .ram_wr_en_i  (tc_copy_active_q),
-      .ram_wr_addr_i(tc_store_wr_addr),
-      .ram_wr_data_i(tc_in_words[tc_copy_word_q])
-  );
+  // Words of a reference that was not searched are never written, so they read as zero.
+  always_comb begin
+    tc_dec_rd_data = '0;
+    if (tc_rd_word_q < result_addr_t'(RESULT_QUAD_BASE)) begin
+      for (int reference = 0; reference < REF_COUNT; reference++) begin
+        for (int unit = 0; unit < UNIT_COUNT; unit++) begin
+          if (tc_rd_searched_q[reference]) begin
+            tc_dec_rd_data[UNIT_COUNT*reference+unit] = tc_store_rd_half[reference][unit];
+          end
+        end
+      end
+    end else if (tc_rd_word_q < result_addr_t'(RESULT_TILE_BASE)) begin
+      for (int position = 0; position < 4; position++) begin
+        for (int reference = 0; reference < REF_COUNT; reference++) begin
+          if (tc_rd_searched_q[reference]) begin
+            tc_dec_rd_data[REF_COUNT*position+reference] = tc_store_rd_half[reference][position];
+          end
+        end
+      end
+    end else begin
+      tc_dec_rd_data = result_word_t'($bits(result_word_t)'({
+        TILE_ROW_W'(tc_store_rd_half[1]), TILE_ROW_W'(tc_store_rd_half[0])
+      }));
+    end
+  end
 
   // entry under classification
   assign tc_motion = tc_head_q[tc_classify_ptr_q];
-  assign tc_view   = tc_view_q[tc_classify_ptr_q];
+  assign tc_view   = tc_view_q;
   assign tc_slot   = job_slot_cfg[tc_motion.tag.slot];
 
   // padded to a power of two, so no read can pass its end
@@ -317,7 +336,8 @@ module fme_temporal
     end else begin
       case (tc_state_q)
         CLASSIFY_IDLE: begin
-          if (tc_full_q[tc_classify_ptr_q] && !tc_classified_q[tc_classify_ptr_q]) begin
+          if (tc_full_q[tc_classify_ptr_q] && tc_viewed_q[tc_classify_ptr_q] &&
+              !tc_classified_q[tc_classify_ptr_q]) begin
             tc_state_q <= CLASSIFY_SUM16;
           end
           tc_node_q  <= '0;

@@ -34,9 +34,11 @@ module fme_motion
     output logic                                               me_win_dec_req_valid,
     output win_dec_req_t                                       me_win_dec_req,
     input  win_dec_column_t                                    win_me_dec_column,
-    output logic                                               me_tc_result_valid,
-    input  logic                                               me_tc_result_ready,
-    output motion_result_t                                     me_tc_result
+    output logic                                               me_tc_open_valid,
+    input  logic                                               tc_me_open_ready,
+    output motion_open_t                                       me_tc_open,
+    output logic                                               me_tc_write_valid,
+    output result_write_t                                      me_tc_write
 );
 
   // The refinement splits a band into one stripe an engine, so only these counts are built.
@@ -55,6 +57,31 @@ module fme_motion
     CTU_REFINE_STORE,
     CTU_FINISH
   } ctu_state_e;
+
+  typedef enum logic [1:0] {
+    HANDOFF_IDLE,
+    HANDOFF_TILE,
+    HANDOFF_PART
+  } handoff_state_e;
+
+  // Store words of one reference in handoff order. The words whose partitions the first
+  // band of the next refinement overwrites come first, because the trackers keep this
+  // reference's results only until then.
+  localparam int HANDOFF_ORDER[RESULT_PART_WORDS] = '{
+      5, 6, 9, 10, 21, 22, 23, 24, 1, 2,
+      0, 7, 8, 11, 12, 25, 26, 27, 28,
+      3, 4, 13, 14, 17, 18, 29, 30, 31, 32,
+      15, 16, 19, 20, 33, 34, 35, 36
+  };
+  localparam int TILE_WORD_BASE = RESULT_PART_WORDS;
+  localparam int TILE_WORDS = DEC_TILE / 2;
+  localparam int TILE_ROW_W = DEC_TILE * SAMPLE_W;
+
+  typedef struct packed {
+    mv_t [7:0] bottom_row;
+    mv_t [7:0] right_column;
+    mv_t       whole;
+  } line_vectors_t;
 
   typedef struct packed {
     ctu_tag_t               tag;
@@ -78,8 +105,24 @@ module fme_motion
   mv_t [REF_COUNT-1:0] centre_q;
   mv_component_t [REF_COUNT-1:0] coarse_x_q;
   mv_component_t [REF_COUNT-1:0] coarse_y_q;
-  logic result_valid_q;
-  motion_result_t result_q;
+  logic opened_q;
+  logic open_fire;
+  handoff_state_e handoff_q;
+  logic [5:0] handoff_step_q;
+  logic handoff_ref_q;
+  logic handoff_last_q;
+  logic refine_first_ok;
+  logic handoff_free;
+  logic handoff_part_start;
+  logic handoff_valid;
+  handoff_state_e handoff_kind;
+  logic [5:0] handoff_step;
+  logic handoff_ref;
+  logic handoff_end;
+  logic finish_go;
+  result_write_t handoff_write;
+  part_result_t [1:0] upper_half_q;
+  line_vectors_t [REF_COUNT-1:0] line_q;
   // verilator lint_off UNUSEDSIGNAL
   // Only the search fields of the slot are read here.
   slot_t token_slot;
@@ -225,13 +268,13 @@ module fme_motion
           end
         end
         CTU_REFINE_WAIT: begin
-          if (refine_loaded_q[ref_q]) begin
+          if (refine_start) begin
             state_q <= CTU_REFINE_RUN;
           end
         end
         CTU_REFINE_RUN: begin
           if (refine_done) begin
-            if (result_valid_q) begin
+            if (!handoff_free) begin
               state_q <= CTU_REFINE_STORE;
             end else if (ref_last) begin
               state_q <= CTU_FINISH;
@@ -242,7 +285,7 @@ module fme_motion
           end
         end
         CTU_REFINE_STORE: begin
-          if (!result_valid_q) begin
+          if (handoff_free) begin
             if (ref_last) begin
               state_q <= CTU_FINISH;
             end else begin
@@ -252,7 +295,7 @@ module fme_motion
           end
         end
         CTU_FINISH: begin
-          if (!result_valid_q) begin
+          if (finish_go) begin
             state_q <= CTU_IDLE;
           end
         end
@@ -271,13 +314,15 @@ module fme_motion
       ((state_q == CTU_COLMV) && win_me_colmv_ready && (ctu_q.searched != '0)) ||
       (state_q == CTU_COARSE_WAIT) ||
       ((state_q == CTU_COARSE_RUN) && !ref_last && coarse_scan_idle));
-  // the refinement of the second reference follows the first one's store directly
-  assign refine_next = !ref_last && refine_loaded_q[1] && !result_valid_q &&
-      (((state_q == CTU_REFINE_RUN) && refine_done) || (state_q == CTU_REFINE_STORE));
-  assign refine_start = ((state_q == CTU_REFINE_WAIT) && refine_loaded_q[ref_q]) || refine_next ||
+  // the refinement of the second reference starts with the first one's handoff
+  assign refine_next = !ref_last && refine_loaded_q[1] && handoff_part_start;
+  // a CTU's first refinement waits for the last CTU's handoff, which still reads the trackers
+  assign refine_first_ok = handoff_q != HANDOFF_PART;
+  assign refine_start = ((state_q == CTU_REFINE_WAIT) && refine_loaded_q[ref_q] &&
+                         (refine_begun_q || refine_first_ok)) || refine_next ||
       ((state_q == CTU_COARSE_RUN) && ref_last && coarse_launch_idle &&
-       refine_loaded_q[first_ref]);
-  assign line_writeback = (state_q == CTU_FINISH) && !result_valid_q;
+       refine_loaded_q[first_ref] && refine_first_ok);
+  assign line_writeback = (state_q == CTU_FINISH) && finish_go;
 
   // co-located vectors and anchors
   assign centre_index_x = ctu_q.tag.width_in[IN_CTU_W-1:4];
@@ -522,30 +567,9 @@ module fme_motion
 
   always_comb begin
     for (int r = 0; r < REF_COUNT; r++) begin
-      for (int b = 0; b < 8; b++) begin
-        bottom_row[r][b] = '{
-            valid: 1'b0,
-            mvx: result_q.part[r][block_part(b, 7)].mvx,
-            mvy: result_q.part[r][block_part(b, 7)].mvy
-        };
-        right_column[r][b] = '{
-            valid: 1'b0,
-            mvx: result_q.part[r][block_part(7, b)].mvx,
-            mvy: result_q.part[r][block_part(7, b)].mvy
-        };
-        if (!ctu_q.searched[r]) begin
-          bottom_row[r][b]   = '0;
-          right_column[r][b] = '0;
-        end
-      end
-      whole[r] = '{
-          valid: 1'b0,
-          mvx: result_q.part[r][PART_BASE_64].mvx,
-          mvy: result_q.part[r][PART_BASE_64].mvy
-      };
-      if (!ctu_q.searched[r]) begin
-        whole[r] = '0;
-      end
+      bottom_row[r]   = ctu_q.searched[r] ? line_q[r].bottom_row : '0;
+      right_column[r] = ctu_q.searched[r] ? line_q[r].right_column : '0;
+      whole[r]        = ctu_q.searched[r] ? line_q[r].whole : '0;
     end
   end
 
@@ -570,39 +594,134 @@ module fme_motion
       .line_ctl_left_whole   (left_whole)
   );
 
-  // result register, filled per reference and released whole
+  // CTU opened at the classifier once its context is complete
+  assign me_tc_open_valid = !opened_q && (handoff_q == HANDOFF_IDLE) &&
+      (state_q inside {CTU_COARSE_WAIT, CTU_COARSE_RUN, CTU_REFINE_WAIT, CTU_REFINE_RUN,
+                       CTU_REFINE_STORE, CTU_FINISH});
+  assign open_fire = me_tc_open_valid && tc_me_open_ready;
+  assign me_tc_open = '{
+      head: '{tag: ctu_q.tag, searched: ctu_q.searched, anchor: anchor_q},
+      nbr: snapshot,
+      colmv0: colmv0_q
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_q <= 1'b0;
-    end else if (result_valid_q && me_tc_result_ready) begin
-      result_valid_q <= 1'b0;
-    end else if (state_q == CTU_FINISH && !result_valid_q) begin
-      result_valid_q <= 1'b1;
+      opened_q <= 1'b0;
+    end else if (token_take) begin
+      opened_q <= 1'b0;
+    end else if (open_fire) begin
+      opened_q <= 1'b1;
+    end
+  end
+
+  assign handoff_free = opened_q && (handoff_q == HANDOFF_IDLE);
+  assign handoff_part_start = handoff_free &&
+      (((state_q == CTU_REFINE_RUN) && refine_done) || (state_q == CTU_REFINE_STORE));
+
+  // The tile words read tile_q, so the CTU holds in finish until they are out.
+  assign finish_go = opened_q && (handoff_q != HANDOFF_TILE);
+
+  // result handoff, one store word a cycle from the start cycle on
+  assign handoff_kind = open_fire ? HANDOFF_TILE : handoff_part_start ? HANDOFF_PART : handoff_q;
+  assign handoff_step = (open_fire || handoff_part_start) ? '0 : handoff_step_q;
+  assign handoff_ref = handoff_part_start ? ref_q : handoff_ref_q;
+  assign handoff_valid = handoff_kind != HANDOFF_IDLE;
+  assign handoff_end = (handoff_kind == HANDOFF_TILE) ? (handoff_step == 6'(TILE_WORDS - 1)) :
+      (handoff_step == 6'(RESULT_PART_WORDS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_q      <= HANDOFF_IDLE;
+      handoff_step_q <= '0;
+    end else if (handoff_valid) begin
+      handoff_q      <= handoff_end ? HANDOFF_IDLE : handoff_kind;
+      handoff_step_q <= handoff_end ? '0 : handoff_step + 6'd1;
+    end
+  end
+
+  // handoff job and the line vectors for the write-back
+  // The next refinement's first band reaches the two upper 32x32 half partitions eight
+  // cycles after its start, before their words are out, so they are kept here.
+  always_ff @(posedge clk) begin
+    if (handoff_part_start) begin
+      handoff_ref_q   <= ref_q;
+      handoff_last_q  <= ref_last;
+      upper_half_q[0] <= refine_part[PART_BASE_32+1];
+      upper_half_q[1] <= refine_part[PART_BASE_32+5+1];
+      for (int b = 0; b < 8; b++) begin
+        line_q[ref_q].bottom_row[b] <= '{
+            valid: 1'b0,
+            mvx: refine_part[block_part(b, 7)].mvx,
+            mvy: refine_part[block_part(b, 7)].mvy
+        };
+        line_q[ref_q].right_column[b] <= '{
+            valid: 1'b0,
+            mvx: refine_part[block_part(7, b)].mvx,
+            mvy: refine_part[block_part(7, b)].mvy
+        };
+      end
+      line_q[ref_q].whole <= '{
+          valid: 1'b0,
+          mvx: refine_part[PART_BASE_64].mvx,
+          mvy: refine_part[PART_BASE_64].mvy
+      };
+    end
+  end
+
+  // store word of the current step
+  always_comb begin
+    int word;
+    int pair;
+    logic [3:0] quad;
+    word = HANDOFF_ORDER[handoff_step];
+    pair = int'(handoff_step[2:0]);
+    quad = 4'(word - NODE_BASE_8);
+    handoff_write = '0;
+    if (handoff_kind == HANDOFF_TILE) begin
+      handoff_write.word = result_addr_t'(TILE_WORD_BASE + pair);
+      handoff_write.half = '1;
+      handoff_write.data[0] = $bits(result_half_t)'(TILE_ROW_W'(tile_q[2*pair]));
+      handoff_write.data[1] = $bits(result_half_t)'(TILE_ROW_W'(tile_q[2*pair+1]));
+    end else begin
+      handoff_write.word = result_addr_t'(word);
+      handoff_write.half[handoff_ref] = 1'b1;
+      if (word < NODE_BASE_8) begin
+        for (int unit = 0; unit < RESULT_HALF_SLOTS; unit++) begin
+          handoff_write.data[handoff_ref][unit] = refine_part[RESULT_HALF_SLOTS*word+unit];
+        end
+        if (word == NODE_BASE_32) begin
+          handoff_write.data[handoff_ref][1] = upper_half_q[0];
+        end
+        if (word == NODE_BASE_32 + 1) begin
+          handoff_write.data[handoff_ref][1] = upper_half_q[1];
+        end
+      end else begin
+        for (int position = 0; position < 4; position++) begin
+          handoff_write.data[handoff_ref][position] =
+              refine_part[block_part(4 * int'(quad[0]) + position, int'(quad[3:1]))];
+        end
+      end
+    end
+    handoff_write.last = handoff_end &&
+        ((handoff_kind == HANDOFF_TILE) ? (ctu_q.searched == '0) : handoff_last_q);
+    handoff_write.view = handoff_end && ((handoff_kind == HANDOFF_TILE) ?
+        !ctu_q.searched[0] : !handoff_ref);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      me_tc_write_valid <= 1'b0;
+    end else begin
+      me_tc_write_valid <= handoff_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (((state_q == CTU_REFINE_STORE) || ((state_q == CTU_REFINE_RUN) && refine_done)) &&
-        !result_valid_q) begin
-      result_q.part[ref_q] <= refine_part;
-    end
-    if (state_q == CTU_FINISH && !result_valid_q) begin
-      result_q.tag      <= ctu_q.tag;
-      result_q.searched <= ctu_q.searched;
-      result_q.anchor   <= anchor_q;
-      result_q.nbr      <= snapshot;
-      result_q.colmv0   <= colmv0_q;
-      result_q.dec_tile <= tile_q;
-      for (int r = 0; r < REF_COUNT; r++) begin
-        if (!ctu_q.searched[r]) begin
-          result_q.part[r] <= '0;
-        end
-      end
+    if (handoff_valid) begin
+      me_tc_write <= handoff_write;
     end
   end
-
-  assign me_tc_result_valid = result_valid_q;
-  assign me_tc_result = result_q;
 
   // window and source release
   always_ff @(posedge clk or negedge rst_n) begin

@@ -99,6 +99,7 @@ module fme_motion_partition
   logic          [PART_COUNT-1:0]                              candidate_valid;
   sad_t          [PART_COUNT-1:0]                              candidate_sad;
   tracker_t      [PART_COUNT-1:0]                              tracker_q;
+  logic          [PART_COUNT-1:0]                              fresh_q;
   logic          [PART_COUNT-1:0]                              part_inside;
 
   // block masks and stripe sums
@@ -332,13 +333,24 @@ module fme_motion_partition
     end
   end
 
+  // A new job marks every tracker fresh instead of clearing it, so the last job's results
+  // stay readable until the partition's first candidate, which always wins because no SAD
+  // reaches all ones. The result handoff relies on this.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '1;
+    end else if (refine_partition_clear) begin
+      fresh_q <= '1;
+    end else begin
+      fresh_q <= fresh_q & ~candidate_valid;
+    end
+  end
+
   // least key per partition
   for (genvar p = 0; p < PART_COUNT; p++) begin : g_tracker
     always_ff @(posedge clk) begin
-      if (refine_partition_clear) begin
-        tracker_q[p] <= '{sad: '1, rank: '1, mvx: '0, mvy: '0};
-      end else if (candidate_valid[p] &&
-          ({candidate_sad[p], rank_c} < {tracker_q[p].sad, tracker_q[p].rank})) begin
+      if (candidate_valid[p] && (fresh_q[p] ||
+          ({candidate_sad[p], rank_c} < {tracker_q[p].sad, tracker_q[p].rank}))) begin
         tracker_q[p] <= '{
             sad: candidate_sad[p],
             rank: rank_c,

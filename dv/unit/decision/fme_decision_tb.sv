@@ -8,9 +8,11 @@ module fme_decision_tb;
   logic                            clk;
   logic                            rst_n;
   slot_t          [SLOT_COUNT-1:0] job_slot_cfg;
-  logic                            me_tc_result_valid;
-  logic                            me_tc_result_ready;
-  motion_result_t                  me_tc_result;
+  logic                            me_tc_open_valid;
+  logic                            tc_me_open_ready;
+  motion_open_t                    me_tc_open;
+  logic                            me_tc_write_valid;
+  result_write_t                   me_tc_write;
   logic                            tc_dec_result_valid;
   logic                            tc_dec_result_ready;
   classified_t                     tc_dec_result;
@@ -60,9 +62,11 @@ module fme_decision_tb;
       .clk(clk),
       .rst_n(rst_n),
       .job_slot_cfg(job_slot_cfg),
-      .me_tc_result_valid(me_tc_result_valid),
-      .me_tc_result_ready(me_tc_result_ready),
-      .me_tc_result(me_tc_result),
+      .me_tc_open_valid(me_tc_open_valid),
+      .tc_me_open_ready(tc_me_open_ready),
+      .me_tc_open(me_tc_open),
+      .me_tc_write_valid(me_tc_write_valid),
+      .me_tc_write(me_tc_write),
       .tc_dec_result_valid(tc_dec_result_valid),
       .tc_dec_result_ready(tc_dec_result_ready),
       .tc_dec_result(tc_dec_result),
@@ -353,16 +357,70 @@ module fme_decision_tb;
         job_slot_cfg[picture%SLOT_COUNT] = pictures[picture].slot;
       end
       idle_gap();
-      me_tc_result_valid = 1'b1;
-      me_tc_result = ctus[index].motion;
-      #1;
-      while (!me_tc_result_ready) begin
-        @(negedge clk);
-        #1;
-      end
+      send_motion(ctus[index].motion);
+    end
+  endtask
+
+  // One CTU as the motion search hands it over: the open, the tile words, then the words
+  // of each searched reference, with random gaps between the writes.
+  task automatic send_motion(motion_result_t motion);
+    localparam int QUAD_BASE = 21;
+    localparam int TILE_BASE = 37;
+    result_write_t writes[$];
+    result_write_t write;
+    me_tc_open_valid = 1'b1;
+    me_tc_open = '{
+        head: '{tag: motion.tag, searched: motion.searched, anchor: motion.anchor},
+        nbr: motion.nbr,
+        colmv0: motion.colmv0
+    };
+    #1;
+    while (!tc_me_open_ready) begin
       @(negedge clk);
-      me_tc_result_valid = 1'b0;
-      me_tc_result = motion_result_t'({$urandom, $urandom});
+      #1;
+    end
+    @(negedge clk);
+    me_tc_open_valid = 1'b0;
+    me_tc_open = motion_open_t'({$urandom, $urandom});
+
+    for (int pair = 0; pair < DEC_TILE / 2; pair++) begin
+      write = '0;
+      write.word = result_addr_t'(TILE_BASE + pair);
+      write.half = '1;
+      write.data[0] = result_half_t'(motion.dec_tile[2*pair]);
+      write.data[1] = result_half_t'(motion.dec_tile[2*pair+1]);
+      writes.push_back(write);
+    end
+    if (!motion.searched[0]) writes[writes.size()-1].view = 1'b1;
+    for (int reference = 0; reference < REF_COUNT; reference++) begin
+      if (!motion.searched[reference]) continue;
+      for (int word = 0; word < TILE_BASE; word++) begin
+        write = '0;
+        write.word = result_addr_t'(word);
+        write.half[reference] = 1'b1;
+        if (word < QUAD_BASE) begin
+          for (int unit = 0; unit < 5; unit++) begin
+            write.data[reference][unit] = motion.part[reference][5*word+unit];
+          end
+        end else begin
+          for (int position = 0; position < 4; position++) begin
+            write.data[reference][position] = motion.part[reference][105+z_index(
+                4 * ((word - QUAD_BASE) % 2) + position, (word - QUAD_BASE) / 2)];
+          end
+        end
+        writes.push_back(write);
+      end
+      if (reference == 0) writes[writes.size()-1].view = 1'b1;
+    end
+    writes[writes.size()-1].last = 1'b1;
+
+    foreach (writes[k]) begin
+      if (!free_run_active && $urandom % 4 == 0) @(negedge clk);
+      me_tc_write_valid = 1'b1;
+      me_tc_write = writes[k];
+      @(negedge clk);
+      me_tc_write_valid = 1'b0;
+      me_tc_write = result_write_t'({$urandom, $urandom});
     end
   endtask
 
@@ -483,8 +541,10 @@ module fme_decision_tb;
     ready_percent = 100;
     free_run_active = 1'b0;
     job_slot_cfg = '0;
-    me_tc_result_valid = 1'b0;
-    me_tc_result = '0;
+    me_tc_open_valid = 1'b0;
+    me_tc_open = '0;
+    me_tc_write_valid = 1'b0;
+    me_tc_write = '0;
     ana_dec_result_valid = 1'b0;
     ana_dec_result = '0;
     dec_rw_beat_ready = 1'b0;

@@ -75,9 +75,11 @@ module tb_fme_motion;
   logic me_win_dec_req_valid;
   win_dec_req_t me_win_dec_req;
   win_dec_column_t win_me_dec_column;
-  logic me_tc_result_valid;
-  logic me_tc_result_ready;
-  motion_result_t me_tc_result;
+  logic me_tc_open_valid;
+  logic tc_me_open_ready;
+  motion_open_t me_tc_open;
+  logic me_tc_write_valid;
+  result_write_t me_tc_write;
 
   fme_motion #(
       .ENGINES   (ENGINES),
@@ -107,9 +109,11 @@ module tb_fme_motion;
       .me_win_dec_req_valid (me_win_dec_req_valid),
       .me_win_dec_req       (me_win_dec_req),
       .win_me_dec_column    (win_me_dec_column),
-      .me_tc_result_valid   (me_tc_result_valid),
-      .me_tc_result_ready   (me_tc_result_ready),
-      .me_tc_result         (me_tc_result)
+      .me_tc_open_valid     (me_tc_open_valid),
+      .tc_me_open_ready     (tc_me_open_ready),
+      .me_tc_open           (me_tc_open),
+      .me_tc_write_valid    (me_tc_write_valid),
+      .me_tc_write          (me_tc_write)
   );
 
   initial clk = 1'b0;
@@ -599,11 +603,78 @@ module tb_fme_motion;
       releases_seen++;
       entries_held--;
     end
-    if (rst_n && me_tc_result_valid && me_tc_result_ready) begin
-      check_result(results_seen);
-      results_seen++;
-    end
   end
+
+  // classifier model: a CTU is opened, its store words are collected, and the result is
+  // put together as the classifier's read port returns it
+  motion_open_t opened_head;
+  result_half_t store_half[2][RESULT_WORDS];
+  bit store_written[2][RESULT_WORDS];
+  bit ctu_open;
+
+  always @(posedge clk) begin
+    if (rst_n && me_tc_open_valid && tc_me_open_ready) begin
+      opened_head = me_tc_open;
+      ctu_open = 1'b1;
+      for (int r = 0; r < 2; r++) begin
+        for (int w = 0; w < RESULT_WORDS; w++) begin
+          store_written[r][w] = 1'b0;
+        end
+      end
+    end
+    if (rst_n && me_tc_write_valid) begin
+      if (!ctu_open) begin
+        compare("write with no CTU open", 0, 1);
+      end
+      for (int r = 0; r < 2; r++) begin
+        if (me_tc_write.half[r]) begin
+          store_half[r][me_tc_write.word] = me_tc_write.data[r];
+          store_written[r][me_tc_write.word] = 1'b1;
+        end
+      end
+      if (me_tc_write.last) begin
+        check_result(results_seen, assemble_result());
+        results_seen++;
+        ctu_open = 1'b0;
+      end
+    end
+    // ready only while no CTU is open, as in the classifier
+    tc_me_open_ready <= (!cur.result_stall || (next_random(4) != 0)) && !ctu_open;
+  end
+
+  function automatic motion_result_t assemble_result();
+    motion_result_t result;
+    result = '0;
+    result.tag = opened_head.head.tag;
+    result.searched = opened_head.head.searched;
+    result.anchor = opened_head.head.anchor;
+    result.nbr = opened_head.nbr;
+    result.colmv0 = opened_head.colmv0;
+    for (int r = 0; r < 2; r++) begin
+      if (result.searched[r]) begin
+        for (int w = 0; w < 37; w++) begin
+          compare($sformatf("ref %0d word %0d written", r, w), int'(store_written[r][w]), 1);
+        end
+        for (int w = 0; w < 21; w++) begin
+          for (int u = 0; u < 5; u++) begin
+            result.part[r][5*w+u] = store_half[r][w][u];
+          end
+        end
+        for (int q = 0; q < 16; q++) begin
+          for (int p = 0; p < 4; p++) begin
+            result.part[r][PART_BASE_8+block_z(4*(q%2)+p, q/2)] = store_half[r][21+q][p];
+          end
+        end
+      end
+    end
+    for (int pair = 0; pair < 8; pair++) begin
+      compare($sformatf("tile word %0d written", pair),
+              int'(store_written[0][37+pair] && store_written[1][37+pair]), 1);
+      result.dec_tile[2*pair] = (DEC_TILE * SAMPLE_W)'(store_half[0][37+pair]);
+      result.dec_tile[2*pair+1] = (DEC_TILE * SAMPLE_W)'(store_half[1][37+pair]);
+    end
+    return result;
+  endfunction
 
   // coarse best of every search, taken inside the unit because the refinement can hide a miss
   always @(posedge clk) begin
@@ -632,56 +703,56 @@ module tb_fme_motion;
     end
   endtask
 
-  task automatic check_result(int ctu);
+  task automatic check_result(int ctu, motion_result_t result);
     int cx, cy, w, h;
     cx = ctu % pic_cols;
     cy = ctu / pic_cols;
     w  = (cur.width - 64 * cx < 64) ? cur.width - 64 * cx : 64;
     h  = (cur.height - 64 * cy < 64) ? cur.height - 64 * cy : 64;
-    compare("tag index", int'(me_tc_result.tag.index), ctu);
-    compare("tag cx", int'(me_tc_result.tag.cx), cx);
-    compare("searched", int'(me_tc_result.searched), int'(cur.ref_use));
+    compare("tag index", int'(result.tag.index), ctu);
+    compare("tag cx", int'(result.tag.cx), cx);
+    compare("searched", int'(result.searched), int'(cur.ref_use));
     for (int r = 0; r < 2; r++) begin
-      compare($sformatf("anchor %0d x", r), int'(me_tc_result.anchor[r].mvx),
+      compare($sformatf("anchor %0d x", r), int'(result.anchor[r].mvx),
               expect_anchor[ctu][r][0]);
-      compare($sformatf("anchor %0d y", r), int'(me_tc_result.anchor[r].mvy),
+      compare($sformatf("anchor %0d y", r), int'(result.anchor[r].mvy),
               expect_anchor[ctu][r][1]);
       for (int p = 0; p < PART_COUNT; p++) begin
-        compare($sformatf("ref %0d part %0d valid", r, p), int'(me_tc_result.part[r][p].valid),
+        compare($sformatf("ref %0d part %0d valid", r, p), int'(result.part[r][p].valid),
                 int'(expect_part[ctu][r][p].valid));
         if (expect_part[ctu][r][p].valid) begin
-          compare($sformatf("ref %0d part %0d sad", r, p), int'(me_tc_result.part[r][p].sad),
+          compare($sformatf("ref %0d part %0d sad", r, p), int'(result.part[r][p].sad),
                   expect_part[ctu][r][p].sad);
-          compare($sformatf("ref %0d part %0d mvx", r, p), int'(me_tc_result.part[r][p].mvx),
+          compare($sformatf("ref %0d part %0d mvx", r, p), int'(result.part[r][p].mvx),
                   expect_part[ctu][r][p].mvx);
-          compare($sformatf("ref %0d part %0d mvy", r, p), int'(me_tc_result.part[r][p].mvy),
+          compare($sformatf("ref %0d part %0d mvy", r, p), int'(result.part[r][p].mvy),
                   expect_part[ctu][r][p].mvy);
         end
       end
       for (int b = 0; b < 8; b++) begin
-        check_neighbour($sformatf("left %0d %0d", r, b), me_tc_result.nbr.left[r][b],
+        check_neighbour($sformatf("left %0d %0d", r, b), result.nbr.left[r][b],
                         expect_neighbour(ctu - 1, r, 7, b, cx > 0 && 8 * b < h));
-        check_neighbour($sformatf("above %0d %0d", r, b), me_tc_result.nbr.above[r][b],
+        check_neighbour($sformatf("above %0d %0d", r, b), result.nbr.above[r][b],
                         expect_neighbour(ctu - pic_cols, r, b, 7, cy > 0 && 8 * b < w));
       end
-      check_neighbour($sformatf("above left %0d", r), me_tc_result.nbr.above_left[r],
+      check_neighbour($sformatf("above left %0d", r), result.nbr.above_left[r],
                       expect_neighbour(ctu - pic_cols - 1, r, 7, 7, cx > 0 && cy > 0));
-      check_neighbour($sformatf("above right %0d", r), me_tc_result.nbr.above_right[r],
+      check_neighbour($sformatf("above right %0d", r), result.nbr.above_right[r],
                       expect_neighbour(ctu - pic_cols + 1, r, 0, 7, cy > 0 && cx + 1 < pic_cols));
     end
     for (int b = 0; b < 64; b++) begin
-      compare($sformatf("colmv0 %0d valid", b), int'(me_tc_result.colmv0[b].valid),
+      compare($sformatf("colmv0 %0d valid", b), int'(result.colmv0[b].valid),
               int'(cur.colmv_use));
       if (cur.colmv_use) begin
-        compare($sformatf("colmv0 %0d x", b), int'(me_tc_result.colmv0[b].mvx),
+        compare($sformatf("colmv0 %0d x", b), int'(result.colmv0[b].mvx),
                 colmv_field[ctu][0][b][0]);
-        compare($sformatf("colmv0 %0d y", b), int'(me_tc_result.colmv0[b].mvy),
+        compare($sformatf("colmv0 %0d y", b), int'(result.colmv0[b].mvy),
                 colmv_field[ctu][0][b][1]);
       end
     end
     for (int i = 0; i < 16; i++) begin
       for (int j = 0; j < 16; j++) begin
-        compare("dec tile", int'(me_tc_result.dec_tile[i][j]), dec_tile_sample(cx, cy, i, j));
+        compare("dec tile", int'(result.dec_tile[i][j]), dec_tile_sample(cx, cy, i, j));
       end
     end
   endtask
@@ -694,10 +765,6 @@ module tb_fme_motion;
     end
   endtask
 
-  // result ready, stalled at random in some cases
-  always @(posedge clk) begin
-    me_tc_result_ready <= !cur.result_stall || (next_random(4) != 0);
-  end
 
   // one picture through the unit
   task automatic run_case(case_t test, int slot);
