@@ -67,7 +67,7 @@ module fme_motion
   // Store words of one reference in handoff order. The words whose partitions the first
   // band of the next refinement overwrites come first, because the trackers keep this
   // reference's results only until then.
-  localparam int HANDOFF_ORDER[RESULT_PART_WORDS] = '{
+  localparam int HANDOFF_WORDS[RESULT_PART_WORDS] = '{
       5, 6, 9, 10, 21, 22, 23, 24, 1, 2,
       0, 7, 8, 11, 12, 25, 26, 27, 28,
       3, 4, 13, 14, 17, 18, 29, 30, 31, 32,
@@ -669,14 +669,28 @@ module fme_motion
     end
   end
 
+  // a compare per entry, so no step reads past the table
+  function automatic result_addr_t handoff_word(logic [5:0] step);
+    result_addr_t word;
+    word = '0;
+    for (int index = 0; index < RESULT_PART_WORDS; index++) begin
+      if (step == 6'(index)) begin
+        word = result_addr_t'(HANDOFF_WORDS[index]);
+      end
+    end
+    return word;
+  endfunction
+
   // store word of the current step
   always_comb begin
-    int word;
-    int pair;
+    result_addr_t word;
+    logic [4:0] node;
     logic [3:0] quad;
-    word = HANDOFF_ORDER[handoff_step];
+    int pair;
+    word = handoff_word(handoff_step);
+    node = word[4:0];
+    quad = 4'(word - result_addr_t'(NODE_BASE_8));
     pair = int'(handoff_step[2:0]);
-    quad = 4'(word - NODE_BASE_8);
     handoff_write = '0;
     if (handoff_kind == HANDOFF_TILE) begin
       handoff_write.word = result_addr_t'(TILE_WORD_BASE + pair);
@@ -684,16 +698,17 @@ module fme_motion
       handoff_write.data[0] = $bits(result_half_t)'(TILE_ROW_W'(tile_q[2*pair]));
       handoff_write.data[1] = $bits(result_half_t)'(TILE_ROW_W'(tile_q[2*pair+1]));
     end else begin
-      handoff_write.word = result_addr_t'(word);
+      handoff_write.word = word;
       handoff_write.half[handoff_ref] = 1'b1;
-      if (word < NODE_BASE_8) begin
+      if (word < result_addr_t'(NODE_BASE_8)) begin
         for (int unit = 0; unit < RESULT_HALF_SLOTS; unit++) begin
-          handoff_write.data[handoff_ref][unit] = refine_part[RESULT_HALF_SLOTS*word+unit];
+          handoff_write.data[handoff_ref][unit] =
+              refine_part[RESULT_HALF_SLOTS*int'(node)+unit];
         end
-        if (word == NODE_BASE_32) begin
+        if (word == result_addr_t'(NODE_BASE_32)) begin
           handoff_write.data[handoff_ref][1] = upper_half_q[0];
         end
-        if (word == NODE_BASE_32 + 1) begin
+        if (word == result_addr_t'(NODE_BASE_32 + 1)) begin
           handoff_write.data[handoff_ref][1] = upper_half_q[1];
         end
       end else begin
