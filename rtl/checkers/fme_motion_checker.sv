@@ -21,7 +21,10 @@ module fme_motion_checker
     input logic                           tc_me_open_ready,
     input motion_open_t                   me_tc_open,
     input logic                           me_tc_write_valid,
+    // Only the control fields of a store write are checked here.
+    // verilator lint_off UNUSEDSIGNAL
     input result_write_t                  me_tc_write
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int READ_LATENCY = (WIN_FULL_LATENCY > WIN_DEC_LATENCY) ?

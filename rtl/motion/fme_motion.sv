@@ -74,7 +74,7 @@ module fme_motion
       15, 16, 19, 20, 33, 34, 35, 36
   };
   localparam int TILE_WORD_BASE = RESULT_PART_WORDS;
-  localparam int TILE_WORDS = DEC_TILE / 2;
+  localparam int TILE_WORDS = RESULT_WORDS - RESULT_PART_WORDS;
   localparam int TILE_ROW_W = DEC_TILE * SAMPLE_W;
 
   typedef struct packed {
