@@ -94,13 +94,23 @@ around them. One request of each kind may be made every cycle.
 Motion search to temporal classifier to decision
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``me_tc_result`` (``motion_result_t``) carries every CTU's results,
-including CTUs of pictures that search no reference. ``tc_dec_result``
-(``classified_t``) carries the tag, searched references and anchors of the
-CTU with its temporal classes. The partition results and the decimated tile
-stay in the classifier's result store, which the decision unit reads through
-``dec_tc_rd_en`` and ``dec_tc_rd_word`` (``result_addr_t``) while it holds
-the CTU. The word (``result_word_t``) arrives on ``tc_dec_rd_data`` one cycle
+The motion search hands every CTU to the temporal classifier in two parts,
+including CTUs of pictures that search no reference. ``me_tc_open``
+(``motion_open_t``, valid/ready) opens the CTU with its tag, searched
+references, anchors, neighbour snapshot and reference-0 co-located vectors.
+``tc_me_open_ready`` is high only while no CTU is open, an entry is free and
+every held entry is classified. The CTU's store words then follow on
+``me_tc_write`` (``result_write_t``, valid only), one a cycle or with gaps,
+and the classifier takes every one. A write names the word, the reference
+halves it fills and their data, and flags the last word of the CTU
+(``last``) and the last word that the classification needs (``view``). The
+halves of a reference that is not searched are never written.
+
+``tc_dec_result`` (``classified_t``) carries the tag, searched references and
+anchors of the CTU with its temporal classes. The partition results and the
+decimated tile stay in the classifier's result store, which the decision unit
+reads through ``dec_tc_rd_en`` and ``dec_tc_rd_word`` (``result_addr_t``)
+while it holds the CTU. The word (``result_word_t``) arrives on ``tc_dec_rd_data`` one cycle
 after the request and is held until the next one. ``ana_dec_result``
 (``analysis_t``) carries the analysis, with the intra lists already final.
 The decision unit joins the two streams in order.
@@ -699,7 +709,7 @@ between the two searches, which never use them in the same cycle.
 module                            role
 ================================  ==========================================
 ``fme_motion``                    token register, CTU sequencer, anchors,
-                                  predictors, engine sharing, result register
+                                  predictors, engine sharing, result handoff
 ``fme_motion_coarse``             column scan of the decimated window, lane
                                   keys, running best
 ``fme_motion_refine``             patch and source loads, offset sequencer
@@ -726,9 +736,11 @@ coarse wait, run  per searched reference, starts when
                   ``win_me_coarse_ready[r]`` is set
 refine wait, run  per searched reference, starts when its first patch is
                   loaded
-refine store      refinement results into the result register
-finish            result register valid, line buffer write-back, then
-                  ``me_win_ctu_done`` and ``me_sf_release`` one cycle later
+refine store      waits until the CTU is open at the classifier and no
+                  handoff runs, then starts the reference's handoff
+finish            waits until the CTU is open and its tile words are out,
+                  line buffer write-back, then ``me_win_ctu_done`` and
+                  ``me_sf_release`` one cycle later
 ================  ========================================================
 
 A CTU of a picture with no searched reference goes from colmv straight to
@@ -743,9 +755,9 @@ waits until the first reference's refinement has begun, so the patch banks
 are used in order. The anchor reaches the coarse search one cycle after its
 start, from the register written in the start cycle.
 
-The motion search stalls only on the window's ready bits, on a full result
-register (the temporal classifier has not taken the previous CTU), and on an
-empty token register. Window and source reads have fixed latency and are
+The motion search stalls only on the window's ready bits, on a CTU that is not
+yet open at the temporal classifier when a reference's refinement ends, and on
+an empty token register. Window and source reads have fixed latency and are
 never refused.
 
 SAD engine
@@ -810,7 +822,42 @@ their partial sums are kept per offset in ``u_partial``. An offset entry is
 read back no sooner than 49 cycles after it is written, so the RAM needs no
 forwarding. Every partition has a tracker that keeps the least ``{SAD,
 rank}`` and its vector. A partition is valid when its top-left block is
-inside the picture.
+inside the picture. A new job does not clear the trackers. It marks each one
+fresh, and a fresh tracker takes its first candidate whatever its key, which
+gives the same result because no SAD reaches all ones. A tracker therefore
+keeps the last job's result until the new job's first candidate for that
+partition, eight cycles after the start at the earliest.
+
+Result handoff
+^^^^^^^^^^^^^^
+
+The results of a CTU are written straight into the temporal classifier's
+result store, so the motion search keeps no copy of them. The CTU is opened
+at the classifier once its head, snapshot and co-located vectors are known
+(any state after colmv) and the previous CTU's handoff has ended. The open
+starts the tile handoff, eight words of two decimated tile rows each. When a
+reference's refinement ends, its handoff of 37 words (the 21 node words and
+the 16 block words of that reference's half) starts in the same cycle, and
+the second reference's refinement starts with it. Each word is formed from
+the trackers in the cycle of its step and registered onto ``me_tc_write``.
+
+The handoff order is a constant table that puts first the ten words whose
+partitions the next refinement's first band reaches (the 16x16 nodes and
+block rows of band 0 and the two upper 32x32 nodes), so their trackers are
+read before the new job's first candidate lands. Eight of these words are
+read in the first eight cycles. The two upper 32x32 nodes come later, and
+their horizontal upper halves, the only units that band 0 reaches, are copied
+into ``upper_half_q`` in the start cycle. The other words are read before the
+second band's first candidates, 57 cycles after the start at the earliest (204
+in the small build). A CTU's first
+refinement waits until the previous CTU's handoff has ended.
+
+The handoff start also copies the reference's bottom-row, right-column and
+64x64 vectors into ``line_q`` for the line buffer write-back in finish. The
+second reference's handoff runs on after finish while the next CTU starts,
+because the trackers and ``line_q`` hold its data. The tile words read
+``tile_q``, so finish waits for them, which only delays CTUs that search no
+reference.
 
 Line buffer
 ^^^^^^^^^^^
@@ -834,23 +881,30 @@ storage                                kind              size                   
 ``patch_q``                            flops             2 x 22 x 70 (22) x 10  refinement patches
 ``source_q``                           flops             2 x 16 x 64 (16) x 10  source bands
 ``tracker_q``                          flops             169 x 85               best key and vector per partition
-``result_q``                           flops             19277                  ``motion_result_t``
+``fresh_q``                            flops             169                    trackers not yet written by the job
+``me_tc_write``                        flops             440                    store word being handed off
+``line_q``, ``upper_half_q``           flops             2 x 357, 2 x 43        write-back vectors, upper halves
 ``token_q``, ``tile_q``, ``colmv0_q``  flops             2601, 2560, 1344       token, tile, reference-0 field
 =====================================  ================  =====================  =================================
 
 Temporal classifier
 -------------------
 
-``fme_temporal`` holds two entries and classifies them in arrival order.
-When an entry is free, the classifier copies the waiting ``me_tc_result``
-into its result store, one word a cycle for 45 cycles, and takes the result
-with the last word. The entry's tag, searched references and anchors, and a
-view of the reference-0 vectors it classifies, are registered in the first
-cycle of the copy, so classification starts at once and takes longer than
-the copy. The entry is offered to the decision unit with its 85 flag triples
-once it is both stored and classified. The decision unit keeps its entry
-until the CTU's last beat is formed, so one entry is normally under decision
-while the other is being classified or filled.
+``fme_temporal`` holds two entries and classifies them in arrival order. An
+open takes a free entry and registers the CTU's tag, searched references and
+anchors beside the store, and its reference-0 neighbours and co-located
+vectors into the view. The view is one set of registers with the
+reference-0 vectors that the classification reads at once. It also takes the
+vector of unit 0 of every node word and the four vectors of every block word
+that reference 0 writes. Classification starts when the word flagged
+``view`` (or ``last``) has been written, which for a CTU that searches both
+references is during the second reference's refinement. The entry is stored
+when the word flagged ``last`` arrives, and it is offered to the decision unit
+with its 85 flag triples once it is both stored and classified. The decision
+unit keeps its entry until the CTU's last beat is formed, so one entry is
+normally under decision while the other is being filled or classified. No
+CTU is opened while an entry waits for classification, because the view holds
+one CTU.
 
 ===========  ===================================================================
 store word   contents
@@ -861,7 +915,14 @@ store word   contents
 37 to 44     decimated tile rows ``2 t`` and ``2 t + 1``
 ===========  ===================================================================
 
-Entry 1 starts at store address 45.
+The store is one ``fme_ram_1r1w`` per reference, 215 bits wide (five
+``part_result_t``), addressed by the entry and the word (entry 1 starts at
+address 64). A node word holds the five units of one reference in each RAM,
+a block word the four blocks of one reference, and a tile word row ``2 t`` in
+the reference-0 RAM and row ``2 t + 1`` in the reference-1 RAM. A read
+registers the word number and the entry's searched references, and the word
+of the table above is put together from both RAM outputs, with the units of a
+reference that is not searched read as zero.
 
 Classification is sequenced per CTU.
 
@@ -895,17 +956,17 @@ co-located block at the node centre in raster order, available when the slot
 uses the co-located field. Flags of nodes that are not inside, and of every
 node when reference 0 is not searched, are forced to 0 in s5.
 
-The classifier never stalls once started. ``me_tc_result_ready`` is high in
-the last cycle of a copy, and a copy starts only while an entry is free. The
-copy's word select and the upper-node vector table are padded to a power of
-two so that no index can read past their end.
+The classifier never stalls once started. The upper-node vector table is
+padded to a power of two so that no index can read past its end.
 
 ==================  ================  =============  ==============================
 storage             kind              size           contents
 ==================  ================  =============  ==============================
-``u_store``         ``fme_ram_1r1w``  90 x 430       result store of two entries
+``u_store``         ``fme_ram_1r1w``  2 x 128 x 215  result store of two
+                                                     entries, one RAM a
+                                                     reference
 ``tc_head_q``       flops             2 x 83         tag, searched, anchors
-``tc_view_q``       flops             2 x 3300       reference-0 vectors of the
+``tc_view_q``       flops             3300           reference-0 vectors of the
                                                      21 upper nodes, 64 blocks,
                                                      16 neighbours and 64
                                                      co-located blocks
@@ -1107,9 +1168,9 @@ decimated rings                ``fme_ram_sp``    24 x 240 x 160   24 x 120 x 160
 direction block histograms     ``fme_ram_1r1w``  1 x 8 x 627      1 x 8 x 627      5,016       5,016
 motion vector line             ``fme_ram_sp``    1 x 60 x 320     1 x 30 x 320     19,200      9,600
 refinement partial sums        ``fme_ram_1r1w``  1 x 49 x 214     1 x 49 x 214     10,486      10,486
-temporal result store          ``fme_ram_1r1w``  1 x 90 x 430     1 x 90 x 430     38,700      38,700
+classifier result store        ``fme_ram_1r1w``  2 x 128 x 215    2 x 128 x 215    55,040      55,040
 decision analysis words        ``fme_ram_1r1w``  1 x 170 x 26     1 x 170 x 26     4,420       4,420
-total                                                                              16,676,990  8,502,014
+total                                                                              16,693,330  8,518,354
 =============================  ================  ===============  ===============  ==========  ==========
 
 RAM macros
@@ -1153,16 +1214,6 @@ read data where the cells give none. The RAM checkers keep a shadow copy of
 every word written and compare each read with it, for mapped and flop arrays
 alike.
 
-cell                      large build  small build
-========================  ===========  ===========
-``fakeram7_256x32``       2,040        960
-``fakeram7_64x21``        0            384
-``fakeram7_64x25``        45           29
-``fakeregfile_128x64``    55           55
-``fakeregfile_32x46``     38           40
-total                     2,178        1,468
-========================  ===========  ===========
-=======
 The table gives the cell of each array and the tiles of one instance as rows
 x columns, then the macros of all its instances, as ``make synth`` counts
 them.
@@ -1178,7 +1229,7 @@ decimated rings                ``fakeram7_256x32``       1 x 5   120     ``faker
 direction block histograms     ``fakeregfile_32x46``     1 x 14  14      ``fakeregfile_32x46``     1 x 14  14
 motion vector line             ``fakeram7_64x25``        1 x 13  13      ``fakeram7_64x25``        1 x 13  13
 refinement partial sums        ``fakeregfile_64x64``     1 x 4   4       ``fakeregfile_64x64``     1 x 4   4
-temporal result store          ``fakeregfile_128x64``    1 x 7   7       ``fakeregfile_128x64``    1 x 7   7
+classifier result store        ``fakeregfile_128x64``    1 x 4   8       ``fakeregfile_128x64``    1 x 4   8
 decision analysis words        ``fakeregfile_128x64``    2 x 1   2       ``fakeregfile_128x64``    2 x 1   2
-total                                                            462                                       1,130
+total                                                            463                                       1,131
 =============================  ========================  ======  ======  ========================  ======  ======

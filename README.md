@@ -167,10 +167,11 @@ from reset on. It was not repeated on the present netlist.
 Each line is a missing step, an unmet target or a weakness, with its reason.
 
 - Only four units are laid out (`make pnr`: register file, AXI manager, record
-  writer, spatial analyzer). The temporal classifier, whose 22,246 pins set
-  its size, missed after two attempts: with pins on two layers the router left
-  nets unrouted, and with pins on four layers it finished with 571 DRC
-  violations. The decision unit (66,765 cells) routed cleanly at its first
+  writer, spatial analyzer). The temporal classifier missed after two
+  attempts, when its 22,246 pins set its size: with pins on two layers the
+  router left nets unrouted, and with pins on four layers it finished with 571
+  DRC violations. The result handoff has since cut its pins to 5,595, and it
+  has not been laid out again. The decision unit (66,765 cells) routed cleanly at its first
   attempt but missed hold by 64 ps at WC, and the source fetch's first attempt
   left nets unrouted. The job unit, direction analyzer, window cache and motion
   search are far past the 40,000-cell limit for a block and have no reduced
@@ -193,10 +194,6 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   in place of 1,920 fakeram7_256x32. Their cell area grows by 22% (144,000
   um2, about the whole growth of the large build's area), since 35 of each
   195 bits are padding. The small build's rings keep 960 fakeram7_256x32.
-- The temporal classifier's reference-0 view (6,600 bits), an array of two
-  entries, stays in flops although it passes 4,096 bits. The motion search's
-  result register (19,277 bits) is also in flops, because all 169 partitions
-  are written in the cycle a refinement ends.
 - The test-pattern clip `truth_testsrc` (1,920x256, pan (-100,+48)) reaches
   86.7% of textured blocks at the true displacement, in the model as in the
   RTL, below the 98% target. CTUs whose window reaches past the bottom edge
@@ -242,8 +239,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
 - Cover points that `make coverage` does not reach are listed, each with its
   reason, in the known gaps of doc/test_plan.rst.
 - Mutant rows 8 and 24 are proved equivalent on the changed expression only,
-  and rows 25 and 30 on the whole module from a common all-zero start. Rows 12
-  and 13 are waived with their reasons in the table. Row 5's line, the write
+  and rows 25 and 30 on the whole module from a common all-zero start. Row 12 is
+  waived with its reason in the table. Row 5's line, the write
   enable of the single-port wrapper's flop array, is not elaborated in either
   build, because every single-port RAM now maps onto macros, so only the RAM
   wrappers' unit testbench reaches it.
@@ -260,8 +257,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   the bit and `irq` for one cycle before the event sets it again, because the
   error pulse reaches the register file one cycle after the post. The
   specification states this outcome.
-- The macro choice by floor and the decision unit's analysis RAM came after
-  the review of the closure changes and had no design review of their own.
+- The macro choice by floor, the decision unit's analysis RAM and the result
+  handoff from the motion search into the classifier's store came after the
+  review of the closure changes and had no design review of their own.
 - `.ci/run` takes about 65 minutes on 8 cores, past the half-hour aim: the
   coverage builds and runs of `make coverage` go one after another (about 38
   minutes), `make test` takes about 7 and `make formal` about 6.
