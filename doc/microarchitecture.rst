@@ -823,10 +823,10 @@ read back no sooner than 49 cycles after it is written, so the RAM needs no
 forwarding. Every partition has a tracker that keeps the least ``{SAD,
 rank}`` and its vector. A partition is valid when its top-left block is
 inside the picture. A new job does not clear the trackers. It marks each one
-fresh, and a fresh tracker takes its first candidate whatever its key, which
-gives the same result because no SAD reaches all ones. A tracker therefore
-keeps the last job's result until the new job's first candidate for that
-partition, eight cycles after the start at the earliest.
+fresh, and a fresh tracker compares as the all-ones key that a cleared one
+held, so the result is the same. A tracker therefore keeps the last job's
+result until the new job's first candidate for that partition, eight cycles
+after the start at the earliest.
 
 Result handoff
 ^^^^^^^^^^^^^^

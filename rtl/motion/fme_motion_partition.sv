@@ -334,8 +334,9 @@ module fme_motion_partition
   end
 
   // A new job marks every tracker fresh instead of clearing it, so the last job's results
-  // stay readable until the partition's first candidate, which always wins because no SAD
-  // reaches all ones. The result handoff relies on this.
+  // stay readable until the partition's first candidate. A fresh tracker compares as all
+  // ones, as a cleared one did, and the ones are applied on the tracker side because the
+  // candidate side is the late one. The result handoff relies on this.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q <= '1;
@@ -349,8 +350,8 @@ module fme_motion_partition
   // least key per partition
   for (genvar p = 0; p < PART_COUNT; p++) begin : g_tracker
     always_ff @(posedge clk) begin
-      if (candidate_valid[p] && (fresh_q[p] ||
-          ({candidate_sad[p], rank_c} < {tracker_q[p].sad, tracker_q[p].rank}))) begin
+      if (candidate_valid[p] && ({candidate_sad[p], rank_c} <
+          ({tracker_q[p].sad, tracker_q[p].rank} | {(SAD_W + KEY_W){fresh_q[p]}}))) begin
         tracker_q[p] <= '{
             sad: candidate_sad[p],
             rank: rank_c,
