@@ -849,8 +849,8 @@ read in the first eight cycles. The two upper 32x32 nodes come later, and
 their horizontal upper halves, the only units that band 0 reaches, are copied
 into ``upper_half_q`` in the start cycle. The other words are read before the
 second band's first candidates, 57 cycles after the start at the earliest (204
-in the small build). A CTU's first
-refinement waits until the previous CTU's handoff has ended.
+in the small build). A CTU's first refinement waits until the previous CTU's
+handoff has ended.
 
 The handoff start also copies the reference's bottom-row, right-column and
 64x64 vectors into ``line_q`` for the line buffer write-back in finish. The

@@ -112,7 +112,7 @@ channel and a stalling notify port, unless the row says otherwise.
 | worst interval between notify beats of that run | 7,162 | 9,087 | | `make -C dv perf` |
 | sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,421 | 4,535 | at most 2,500 / 10,000 | `make -C dv perf` |
 | sustained cycles per CTU, 512x320 pan | 1,990 | 6,836 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,768 | 9,329 | stated, not held | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,745 | 9,309 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,405 | 9,053 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
 | bytes read and written per CTU, full width | 25,973 and 1,091 | 25,139 and 1,114 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
@@ -199,7 +199,7 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   RTL, below the 98% target. CTUs whose window reaches past the bottom edge
   pick a wrong coarse vector on the repeating pattern. It is kept as a failing
   measurement in `make -C dv perf` (`PERF_KNOWN`).
-- The 64-sample-wide picture takes 2,768 cycles per CTU at the large build,
+- The 64-sample-wide picture takes 2,745 cycles per CTU at the large build,
   because the refinement waits for window regions at every row start. The
   figure is stated, not held to the full-width target.
 - Write responses of the memory model arrive after 0 to 12 cycles; the
