@@ -822,11 +822,12 @@ their partial sums are kept per offset in ``u_partial``. An offset entry is
 read back no sooner than 49 cycles after it is written, so the RAM needs no
 forwarding. Every partition has a tracker that keeps the least ``{SAD,
 rank}`` and its vector. A partition is valid when its top-left block is
-inside the picture. A new job does not clear the trackers. It marks each one
-fresh, and a fresh tracker compares as the all-ones key that a cleared one
-held, so the result is the same. A tracker therefore keeps the last job's
-result until the new job's first candidate for that partition, eight cycles
-after the start at the earliest.
+inside the picture. A job starts from trackers that hold the all-ones key.
+A start clears every tracker while no result handoff reads them. When the job
+starts with the handoff of the job before (the second reference of a CTU), the
+handoff clears each tracker in the cycle it reads it instead, so a tracker
+keeps the last job's result until then. The new job's first candidate for a
+partition lands eight cycles after the start at the earliest.
 
 Result handoff
 ^^^^^^^^^^^^^^
@@ -844,10 +845,10 @@ the trackers in the cycle of its step and registered onto ``me_tc_write``.
 The handoff order is a constant table that puts first the ten words whose
 partitions the next refinement's first band reaches (the 16x16 nodes and
 block rows of band 0 and the two upper 32x32 nodes), so their trackers are
-read before the new job's first candidate lands. Eight of these words are
-read in the first eight cycles. The two upper 32x32 nodes come later, and
-their horizontal upper halves, the only units that band 0 reaches, are copied
-into ``upper_half_q`` in the start cycle. The other words are read before the
+read and cleared before the new job's first candidate lands. Eight of these
+words are read in the first eight cycles. The two upper 32x32 nodes come
+later, and their horizontal upper halves, the only units that band 0 reaches,
+are copied into ``upper_half_q`` and cleared in the start cycle. The other words are read before the
 second band's first candidates, 57 cycles after the start at the earliest (204
 in the small build). A CTU's first refinement waits until the previous CTU's
 handoff has ended.
@@ -881,7 +882,6 @@ storage                                kind              size                   
 ``patch_q``                            flops             2 x 22 x 70 (22) x 10  refinement patches
 ``source_q``                           flops             2 x 16 x 64 (16) x 10  source bands
 ``tracker_q``                          flops             169 x 85               best key and vector per partition
-``fresh_q``                            flops             169                    trackers not yet written by the job
 ``me_tc_write``                        flops             440                    store word being handed off
 ``line_q``, ``upper_half_q``           flops             2 x 357, 2 x 43        write-back vectors, upper halves
 ``token_q``, ``tile_q``, ``colmv0_q``  flops             2601, 2560, 1344       token, tile, reference-0 field

@@ -112,6 +112,8 @@ module fme_motion
   logic handoff_ref_q;
   logic handoff_last_q;
   logic refine_first_ok;
+  logic refine_clear;
+  logic [PART_COUNT-1:0] refine_clear_part;
   logic handoff_free;
   logic handoff_part_start;
   logic handoff_valid;
@@ -318,6 +320,11 @@ module fme_motion
   assign refine_next = !ref_last && refine_loaded_q[1] && handoff_part_start;
   // a CTU's first refinement waits for the last CTU's handoff, which still reads the trackers
   assign refine_first_ok = handoff_q != HANDOFF_PART;
+
+  // A start clears every tracker only while no handoff reads them. Otherwise the handoff
+  // clears each tracker in the cycle it reads it, which the table order keeps ahead of the
+  // new job's first candidate for that partition.
+  assign refine_clear = refine_start && (handoff_q != HANDOFF_PART) && !handoff_part_start;
   assign refine_start = ((state_q == CTU_REFINE_WAIT) && refine_loaded_q[ref_q] &&
                          (refine_begun_q || refine_first_ok)) || refine_next ||
       ((state_q == CTU_COARSE_RUN) && ref_last && coarse_launch_idle &&
@@ -502,6 +509,8 @@ module fme_motion
       .rst_n                   (rst_n),
       .ctl_refine_load         (refine_load),
       .ctl_refine_start        (refine_start),
+      .ctl_refine_clear        (refine_clear),
+      .ctl_refine_clear_part   (refine_clear_part),
       .ctl_refine_ref          (refine_load_ref),
       .ctl_refine_entry        (ctu_q.entry),
       .ctl_refine_cx           (ctu_q.tag.cx),
@@ -692,31 +701,40 @@ module fme_motion
     quad = 4'(word - result_addr_t'(NODE_BASE_8));
     pair = int'(handoff_step[2:0]);
     handoff_write = '0;
+    refine_clear_part = '0;
     if (handoff_kind == HANDOFF_TILE) begin
       handoff_write.word = result_addr_t'(TILE_WORD_BASE + pair);
       handoff_write.half = '1;
       handoff_write.data[0] = $bits(result_half_t)'(TILE_ROW_W'(tile_q[2*pair]));
       handoff_write.data[1] = $bits(result_half_t)'(TILE_ROW_W'(tile_q[2*pair+1]));
-    end else begin
+    end else if (handoff_kind == HANDOFF_PART) begin
       handoff_write.word = word;
       handoff_write.half[handoff_ref] = 1'b1;
       if (word < result_addr_t'(NODE_BASE_8)) begin
         for (int unit = 0; unit < RESULT_HALF_SLOTS; unit++) begin
           handoff_write.data[handoff_ref][unit] =
               refine_part[RESULT_HALF_SLOTS*int'(node)+unit];
+          refine_clear_part[RESULT_HALF_SLOTS*int'(node)+unit] = 1'b1;
         end
         if (word == result_addr_t'(NODE_BASE_32)) begin
           handoff_write.data[handoff_ref][1] = upper_half_q[0];
+          refine_clear_part[PART_BASE_32+1] = 1'b0;
         end
         if (word == result_addr_t'(NODE_BASE_32 + 1)) begin
           handoff_write.data[handoff_ref][1] = upper_half_q[1];
+          refine_clear_part[PART_BASE_32+5+1] = 1'b0;
         end
       end else begin
         for (int position = 0; position < 4; position++) begin
           handoff_write.data[handoff_ref][position] =
               refine_part[block_part(4 * int'(quad[0]) + position, int'(quad[3:1]))];
+          refine_clear_part[block_part(4 * int'(quad[0]) + position, int'(quad[3:1]))] = 1'b1;
         end
       end
+    end
+    if (handoff_part_start) begin
+      refine_clear_part[PART_BASE_32+1]   = 1'b1;
+      refine_clear_part[PART_BASE_32+5+1] = 1'b1;
     end
     handoff_write.last = handoff_end &&
         ((handoff_kind == HANDOFF_TILE) ? (ctu_q.searched == '0) : handoff_last_q);

@@ -4,6 +4,7 @@ module fme_motion_partition
     input  logic                                                 clk,
     input  logic                                                 rst_n,
     input  logic                                                 refine_partition_clear,
+    input  logic          [PART_COUNT-1:0]                       refine_partition_clear_part,
     input  logic                                                 refine_partition_valid,
     input  logic          [           3:0]                       refine_partition_stripes,
     input  logic          [           3:0][3:0][BLOCK_SAD_W-1:0] refine_partition_sad,
@@ -99,7 +100,6 @@ module fme_motion_partition
   logic          [PART_COUNT-1:0]                              candidate_valid;
   sad_t          [PART_COUNT-1:0]                              candidate_sad;
   tracker_t      [PART_COUNT-1:0]                              tracker_q;
-  logic          [PART_COUNT-1:0]                              fresh_q;
   logic          [PART_COUNT-1:0]                              part_inside;
 
   // block masks and stripe sums
@@ -333,25 +333,15 @@ module fme_motion_partition
     end
   end
 
-  // A new job marks every tracker fresh instead of clearing it, so the last job's results
-  // stay readable until the partition's first candidate. A fresh tracker compares as all
-  // ones, as a cleared one did, and the ones are applied on the tracker side because the
-  // candidate side is the late one. The result handoff relies on this.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_q <= '1;
-    end else if (refine_partition_clear) begin
-      fresh_q <= '1;
-    end else begin
-      fresh_q <= fresh_q & ~candidate_valid;
-    end
-  end
-
   // least key per partition
+  // A tracker is cleared at the start of a job, or, while the last job's results are still
+  // being handed off, in the cycle its own result is read.
   for (genvar p = 0; p < PART_COUNT; p++) begin : g_tracker
     always_ff @(posedge clk) begin
-      if (candidate_valid[p] && ({candidate_sad[p], rank_c} <
-          ({tracker_q[p].sad, tracker_q[p].rank} | {(SAD_W + KEY_W){fresh_q[p]}}))) begin
+      if (refine_partition_clear || refine_partition_clear_part[p]) begin
+        tracker_q[p] <= '{sad: '1, rank: '1, mvx: '0, mvy: '0};
+      end else if (candidate_valid[p] &&
+          ({candidate_sad[p], rank_c} < {tracker_q[p].sad, tracker_q[p].rank})) begin
         tracker_q[p] <= '{
             sad: candidate_sad[p],
             rank: rank_c,

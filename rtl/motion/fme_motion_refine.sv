@@ -7,6 +7,8 @@ module fme_motion_refine
     input logic rst_n,
     input logic ctl_refine_load,
     input logic ctl_refine_start,
+    input logic ctl_refine_clear,
+    input logic [PART_COUNT-1:0] ctl_refine_clear_part,
     input logic ctl_refine_ref,
     input logic [SRC_ENTRY_W-1:0] ctl_refine_entry,
     input logic [CTU_COORD_W-1:0] ctl_refine_cx,
@@ -394,7 +396,8 @@ module fme_motion_refine
   fme_motion_partition u_partition (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .refine_partition_clear   (ctl_refine_start),
+      .refine_partition_clear   (ctl_refine_clear),
+      .refine_partition_clear_part(ctl_refine_clear_part),
       .refine_partition_valid   (|partition_stripe_valid),
       .refine_partition_stripes (partition_stripe_valid),
       .refine_partition_sad     (partition_sad),
