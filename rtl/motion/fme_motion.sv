@@ -695,11 +695,13 @@ module fme_motion
     result_addr_t word;
     logic [4:0] node;
     logic [3:0] quad;
+    logic [5:0] block;
     int pair;
     word = handoff_word(handoff_step);
     node = word[4:0];
     quad = 4'(word - result_addr_t'(NODE_BASE_8));
     pair = int'(handoff_step[2:0]);
+    block = '0;
     handoff_write = '0;
     refine_clear_part = '0;
     if (handoff_kind == HANDOFF_TILE) begin
@@ -726,9 +728,9 @@ module fme_motion
         end
       end else begin
         for (int position = 0; position < 4; position++) begin
-          handoff_write.data[handoff_ref][position] =
-              refine_part[block_part(4 * int'(quad[0]) + position, int'(quad[3:1]))];
-          refine_clear_part[block_part(4 * int'(quad[0]) + position, int'(quad[3:1]))] = 1'b1;
+          block = {quad[3], quad[0], quad[2], position[1], quad[1], position[0]};
+          handoff_write.data[handoff_ref][position] = refine_part[PART_BASE_8+int'(block)];
+          refine_clear_part[PART_BASE_8+int'(block)] = 1'b1;
         end
       end
     end

@@ -170,9 +170,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   writer, spatial analyzer). The temporal classifier missed after two
   attempts, when its 22,246 pins set its size: with pins on two layers the
   router left nets unrouted, and with pins on four layers it finished with 571
-  DRC violations. The result handoff has since cut its pins to 5,595, and it
-  has not been laid out again. The decision unit (66,765 cells) routed cleanly at its first
-  attempt but missed hold by 64 ps at WC, and the source fetch's first attempt
+  DRC violations. The result handoff has since cut its pins to 5,593, and it
+  has not been laid out again. The decision unit (66,765 cells) routed cleanly
+  at its first attempt but missed hold by 64 ps at WC, and the source fetch's first attempt
   left nets unrouted. The job unit, direction analyzer, window cache and motion
   search are far past the 40,000-cell limit for a block and have no reduced
   layout yet, so the full design has no layout and no routed-netlist
