@@ -166,9 +166,16 @@ Each searched reference of each CTU has an anchor ``a = (ax, ay)``:
 
 * the vector of the left CTU's 64x64 2Nx2N partition for the same reference,
   when ``cx > 0``;
+* else the vector of the same partition of the previous CTU in raster order,
+  the last CTU of the row above, when ``cy > 0``;
 * else the co-located vector of the centre block, when the co-located field
   is used;
 * else ``(0, 0)``.
+
+A row therefore starts from the vector where the row above ended. In flat
+areas and along edges of one direction many vectors reach the least SAD, and
+the anchor decides among them, so a vector found where the picture has
+texture in both directions is carried on to the following rows.
 
 Tie-break
 ^^^^^^^^^
@@ -193,21 +200,36 @@ units ``(ax >> 2, ay >> 2)``.
 Refinement
 ^^^^^^^^^^
 
-Three predictors are formed for each searched reference, in this order:
+Three predictors are formed for each searched reference. ``P0 = (4 cbx, 4
+cby)`` is the coarse best. ``P1`` and ``P2`` follow the motion vector
+prediction of HEVC (section 4.4.2 of the thesis), with one left and one above
+candidate taken from the 8x8 blocks around the CTU's in-picture part, for the
+same reference:
 
-1. ``P0 = (4 cbx, 4 cby)``.
-2. ``P1`` is the vector, for the same reference, of the first available 8x8
-   block among the HEVC spatial neighbours of the CTU's in-picture part, in
-   the order A0, A1, B0, B1, B2. A0 is never available in CTU raster order.
-   A1 is block ``(7, (h - 1) div 8)`` of the left CTU, available when
-   ``cx > 0``. B0 is block ``(0, 7)`` of the above-right CTU, available when
-   ``cy > 0`` and ``w = 64`` and ``cx + 1 < cols``. B1 is block
-   ``((w - 1) div 8, 7)`` of the above CTU, available when ``cy > 0``. B2 is
-   block ``(7, 7)`` of the above-left CTU, available when ``cx > 0`` and
-   ``cy > 0``. A block's vector is the result of its 8x8 partition. When none
-   is available, ``P1 = (0, 0)``.
-3. ``P2`` is the co-located vector of the centre block when the co-located
-   field is used, else ``(0, 0)``.
+* The left candidate ``A`` is the vector of A1, block ``(7, (h - 1) div 8)``
+  of the left CTU, available when ``cx > 0``. A0 is never available in CTU
+  raster order.
+* The above candidate ``B`` is the vector of the first available block in the
+  order B0, B1, B2. B0 is block ``(0, 7)`` of the above-right CTU, available
+  when ``cy > 0`` and ``w = 64`` and ``cx + 1 < cols``. B1 is block ``((w - 1)
+  div 8, 7)`` of the above CTU, available when ``cy > 0``. B2 is block ``(7,
+  7)`` of the above-left CTU, available when ``cx > 0`` and ``cy > 0``.
+
+A block's vector is the result of its 8x8 partition. ``P1`` and ``P2`` are the
+first two entries of this list:
+
+1. ``A``, when available;
+2. ``B``, when available, unless ``A`` is available and equal to it before
+   clamping;
+3. the co-located vector of the centre block, when the co-located field is
+   used;
+4. ``(0, 0)``;
+5. ``(0, 0)``.
+
+The above candidate matters most in the bottom CTU row, where the window of
+a large downward vector reaches past the picture edge. The coarse SAD then
+also counts repeated edge rows, and on a repeating pattern the coarse best can
+move by one period, while the CTU above still holds the true vector.
 
 Each predictor is clamped to ``|px| <= RX`` and ``|py| <= RY``. A predictor
 equal to an earlier one after clamping is skipped. The searched set ``V`` is

@@ -800,9 +800,10 @@ with the running best.
 Refinement
 ^^^^^^^^^^
 
-The predictors are formed in ``fme_motion`` from the coarse best, the
-snapshot (A1, B0, B1, B2 in that order) and the centre block's co-located
-vector, clamped to the range, and counted without duplicates. The refinement
+The predictors are formed in ``fme_motion`` from the coarse best and the
+first two of the left candidate (A1), the above candidate (B0, B1, B2 in that
+order, skipped when equal to A1), the centre block's co-located vector and
+zero. They are clamped to the range and counted without duplicates. The refinement
 walks steps in the order group, band, predictor. A band is 16 source rows. In
 the large build the four engines take the four 16-column stripes of a band at
 once, and in the small build the single engine takes one stripe (group) per
@@ -864,12 +865,14 @@ Line buffer
 ^^^^^^^^^^^
 
 ``fme_motion_mv_line`` keeps one RAM word per CTU column with the bottom-row
-8x8 vectors of both references, and registers for the left CTU's right
+8x8 vectors of both references, and registers for the previous CTU's right
 column and 64x64 vector. The snapshot reads the word above and the word
 above-right. The above-left vector comes from the previous CTU's above word,
 copied before the new read, because the left CTU's write-back has already
 replaced it in the RAM. Availability follows the CTU position, the
-in-picture size and the searched references.
+in-picture size and the searched references. At a row start the 64x64
+register still holds the last CTU of the row above, which is the anchor
+there, so it is read without an availability check.
 
 Sizes of the small build, where they differ, are in parentheses.
 
