@@ -292,13 +292,31 @@ def neighbour_ctus(results, geometry, index):
     return left, above, above_left, above_right
 
 
-def spatial_predictor(neighbours, r, w, h):
+def neighbour_candidates(neighbours, r, w, h):
+    """Left candidate A1 and above candidate from B0, B1, B2, None where unavailable."""
     left, above, above_left, above_right = neighbours
-    for owner, bx, by in ((left, 7, (h - 1) // 8), (above_right, 0, 7),
-                          (above, (w - 1) // 8, 7), (above_left, 7, 7)):
+    left_vector = left.vectors[r][105 + interleave(7, (h - 1) // 8)] if left is not None else None
+    above_vector = None
+    for owner, bx, by in ((above_right, 0, 7), (above, (w - 1) // 8, 7), (above_left, 7, 7)):
         if owner is not None:
-            return owner.vectors[r][105 + interleave(bx, by)]
-    return (0, 0)
+            above_vector = owner.vectors[r][105 + interleave(bx, by)]
+            break
+    return left_vector, above_vector
+
+
+def predictor_list(coarse, candidates, colocated, rx, ry):
+    left_vector, above_vector = candidates
+    listed = [left_vector]
+    if above_vector != left_vector:
+        listed.append(above_vector)
+    listed.append(colocated)
+    listed = [v for v in listed if v is not None] + [(0, 0), (0, 0)]
+    predictors = []
+    for p in ((4 * coarse[0], 4 * coarse[1]), listed[0], listed[1]):
+        p = (max(-rx, min(rx, p[0])), max(-ry, min(ry, p[1])))
+        if p not in predictors:
+            predictors.append(p)
+    return predictors
 
 
 class CtuResult:
@@ -350,6 +368,8 @@ def run_ctu(picture, index, results):
         # anchor
         if cx > 0:
             anchor = left.vectors[r][0]
+        elif cy > 0:
+            anchor = results[index - 1].vectors[r][0]
         elif col is not None:
             anchor = col[r][centre]
         else:
@@ -361,14 +381,9 @@ def run_ctu(picture, index, results):
         ctu.coarse[r] = (cbx, cby)
 
         # predictors
-        p0 = (4 * cbx, 4 * cby)
-        p1 = spatial_predictor(ctu.neighbours, r, w, h)
-        p2 = col[r][centre] if col is not None else (0, 0)
-        predictors = []
-        for p in (p0, p1, p2):
-            p = (max(-picture.rx, min(picture.rx, p[0])), max(-picture.ry, min(picture.ry, p[1])))
-            if p not in predictors:
-                predictors.append(p)
+        candidates = neighbour_candidates(ctu.neighbours, r, w, h)
+        colocated = col[r][centre] if col is not None else None
+        predictors = predictor_list((cbx, cby), candidates, colocated, picture.rx, picture.ry)
         ctu.predictors[r] = predictors
         seen = set()
         for p in predictors:

@@ -144,16 +144,31 @@ def fake_ctu(marker):
     return SimpleNamespace(vectors=[[(0, 0)] * 105 + vectors, [(0, 0)] * 169])
 
 
-def test_predictor_order():
+def test_neighbour_candidates():
     left, above, above_left, above_right = (fake_ctu(k) for k in (1, 2, 3, 4))
-    a1 = model.spatial_predictor((left, above, above_left, above_right), 0, 64, 56)
+    a1, b0 = model.neighbour_candidates((left, above, above_left, above_right), 0, 64, 56)
     assert a1 == (1, 100 + model.interleave(7, 6))
-    b0 = model.spatial_predictor((None, above, above_left, above_right), 0, 64, 64)
     assert b0 == (4, 100 + model.interleave(0, 7))
-    b1 = model.spatial_predictor((None, above, None, None), 0, 24, 64)
-    assert b1 == (2, 100 + model.interleave(2, 7))
-    assert model.spatial_predictor((None, None, None, None), 0, 64, 64) == (0, 0)
-    assert model.spatial_predictor((left, above, above_left, above_right), 1, 64, 64) == (0, 0)
+    assert model.neighbour_candidates((None, above, above_left, above_right), 0, 64, 64) == (None, b0)
+    b1 = model.neighbour_candidates((None, above, None, None), 0, 24, 64)
+    assert b1 == (None, (2, 100 + model.interleave(2, 7)))
+    b2 = model.neighbour_candidates((left, None, above_left, None), 0, 64, 64)
+    assert b2 == ((1, 100 + model.interleave(7, 7)), (3, 100 + model.interleave(7, 7)))
+    assert model.neighbour_candidates((None, None, None, None), 0, 64, 64) == (None, None)
+    assert model.neighbour_candidates((left, above, above_left, above_right), 1, 64, 64) == ((0, 0), (0, 0))
+
+
+def test_predictor_list():
+    # left and above differ, so the co-located vector is not used
+    assert model.predictor_list((1, 2), ((8, 8), (12, -4)), (20, 20), 64, 32) == [(4, 8), (8, 8), (12, -4)]
+    # equal spatial candidates leave room for the co-located vector
+    assert model.predictor_list((1, 2), ((8, 8), (8, 8)), (20, 20), 64, 32) == [(4, 8), (8, 8), (20, 20)]
+    assert model.predictor_list((1, 2), ((8, 8), None), None, 64, 32) == [(4, 8), (8, 8), (0, 0)]
+    assert model.predictor_list((1, 2), (None, (8, 8)), (20, 20), 64, 32) == [(4, 8), (8, 8), (20, 20)]
+    assert model.predictor_list((1, 2), (None, None), (20, 20), 64, 32) == [(4, 8), (20, 20), (0, 0)]
+    assert model.predictor_list((0, 0), (None, None), None, 64, 32) == [(0, 0)]
+    # candidates are compared before clamping, duplicates after it
+    assert model.predictor_list((0, 0), ((80, 0), (90, 0)), (5, 5), 64, 32) == [(0, 0), (64, 0)]
 
 
 def test_neighbours_at_picture_edges():
