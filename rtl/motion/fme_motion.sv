@@ -178,8 +178,8 @@ module fme_motion
   logic [2:0] centre_index_y;
   logic [7:0] block_columns;
   logic [7:0] block_rows;
-  mv_component_t spatial_x;
-  mv_component_t spatial_y;
+  mv_component_t [1:0] listed_x;
+  mv_component_t [1:0] listed_y;
   mv_component_t [2:0] predictor_x;
   mv_component_t [2:0] predictor_y;
   logic [1:0] predictor_count;
@@ -344,7 +344,7 @@ module fme_motion
         centre_q[r] <= ctu_q.colmv_used ? win_me_colmv[r][{centre_index_y, centre_index_x}] : '0;
         if (!ctu_q.searched[r]) begin
           anchor_q[r] <= '0;
-        end else if (ctu_q.tag.cx != '0) begin
+        end else if ((ctu_q.tag.cx != '0) || (ctu_q.tag.cy != '0)) begin
           anchor_q[r] <= '{valid: 1'b1, mvx: left_whole[r].mvx, mvy: left_whole[r].mvy};
         end else if (ctu_q.colmv_used) begin
           anchor_q[r] <= '{
@@ -443,24 +443,47 @@ module fme_motion
   always_comb begin
     logic [2:0] left_index;
     logic [2:0] above_index;
-    left_index  = 3'((ctu_q.tag.height_in - IN_CTU_W'(1)) >> 3);
+    mv_t left_candidate;
+    mv_t above_candidate;
+    logic above_differs;
+    left_index = 3'((ctu_q.tag.height_in - IN_CTU_W'(1)) >> 3);
     above_index = 3'((ctu_q.tag.width_in - IN_CTU_W'(1)) >> 3);
-    // spatial predictor order A1, B0, B1, B2
-    spatial_x   = '0;
-    spatial_y   = '0;
-    if (snapshot.left[refine_load_ref][left_index].valid) begin
-      spatial_x = snapshot.left[refine_load_ref][left_index].mvx;
-      spatial_y = snapshot.left[refine_load_ref][left_index].mvy;
-    end else if (snapshot.above_right[refine_load_ref].valid &&
+
+    // left candidate A1, above candidate B0, B1, B2
+    left_candidate = snapshot.left[refine_load_ref][left_index];
+    above_candidate = '0;
+    if (snapshot.above_right[refine_load_ref].valid &&
         (ctu_q.tag.width_in == IN_CTU_W'(CTU_SIZE))) begin
-      spatial_x = snapshot.above_right[refine_load_ref].mvx;
-      spatial_y = snapshot.above_right[refine_load_ref].mvy;
+      above_candidate = snapshot.above_right[refine_load_ref];
     end else if (snapshot.above[refine_load_ref][above_index].valid) begin
-      spatial_x = snapshot.above[refine_load_ref][above_index].mvx;
-      spatial_y = snapshot.above[refine_load_ref][above_index].mvy;
+      above_candidate = snapshot.above[refine_load_ref][above_index];
     end else if (snapshot.above_left[refine_load_ref].valid) begin
-      spatial_x = snapshot.above_left[refine_load_ref].mvx;
-      spatial_y = snapshot.above_left[refine_load_ref].mvy;
+      above_candidate = snapshot.above_left[refine_load_ref];
+    end
+    above_differs = (above_candidate.mvx != left_candidate.mvx) ||
+        (above_candidate.mvy != left_candidate.mvy);
+
+    // first two of left, above, co-located, zero
+    if (left_candidate.valid) begin
+      listed_x[0] = left_candidate.mvx;
+      listed_y[0] = left_candidate.mvy;
+      if (above_candidate.valid && above_differs) begin
+        listed_x[1] = above_candidate.mvx;
+        listed_y[1] = above_candidate.mvy;
+      end else begin
+        listed_x[1] = centre_q[refine_load_ref].mvx;
+        listed_y[1] = centre_q[refine_load_ref].mvy;
+      end
+    end else if (above_candidate.valid) begin
+      listed_x[0] = above_candidate.mvx;
+      listed_y[0] = above_candidate.mvy;
+      listed_x[1] = centre_q[refine_load_ref].mvx;
+      listed_y[1] = centre_q[refine_load_ref].mvy;
+    end else begin
+      listed_x[0] = centre_q[refine_load_ref].mvx;
+      listed_y[0] = centre_q[refine_load_ref].mvy;
+      listed_x[1] = '0;
+      listed_y[1] = '0;
     end
   end
 
@@ -471,10 +494,10 @@ module fme_motion
     limit_y = mv_component_t'({1'b0, ctu_q.limit_y});
     candidate_x[0] = {coarse_x_q[refine_load_ref][MV_W-3:0], 2'b00};
     candidate_y[0] = {coarse_y_q[refine_load_ref][MV_W-3:0], 2'b00};
-    candidate_x[1] = spatial_x;
-    candidate_y[1] = spatial_y;
-    candidate_x[2] = centre_q[refine_load_ref].mvx;
-    candidate_y[2] = centre_q[refine_load_ref].mvy;
+    candidate_x[1] = listed_x[0];
+    candidate_y[1] = listed_y[0];
+    candidate_x[2] = listed_x[1];
+    candidate_y[2] = listed_y[1];
     for (int p = 0; p < 3; p++) begin
       if (candidate_x[p] > limit_x) begin
         candidate_x[p] = limit_x;

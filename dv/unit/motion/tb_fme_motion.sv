@@ -235,6 +235,8 @@ module tb_fme_motion;
     cry = cur.range_y / 4;
     for (int r = 0; r < 2; r++) begin
       int ax, ay, cbx, cby, best, count;
+      int left_x, left_y, above_x, above_y, listed;
+      bit left_ok, above_ok;
       int px[3];
       int py[3];
       int sad8[8][8];
@@ -248,7 +250,7 @@ module tb_fme_motion;
       if (!cur.ref_use[r]) continue;
 
       // anchor
-      if (cx > 0) begin
+      if (cx > 0 || cy > 0) begin
         ax = expect_part[ctu-1][r][0].mvx;
         ay = expect_part[ctu-1][r][0].mvy;
       end else if (cur.colmv_use) begin
@@ -287,20 +289,43 @@ module tb_fme_motion;
       // predictors
       px[0] = 4 * cbx;
       py[0] = 4 * cby;
-      px[1] = 0;
-      py[1] = 0;
-      if (cx > 0) begin
-        px[1] = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvx;
-        py[1] = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvy;
-      end else if (cy > 0 && w == 64 && cx + 1 < pic_cols) begin
-        px[1] = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvx;
-        py[1] = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvy;
-      end else if (cy > 0) begin
-        px[1] = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvx;
-        py[1] = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvy;
+      left_ok = cx > 0;
+      if (left_ok) begin
+        left_x = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvx;
+        left_y = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvy;
       end
-      px[2] = cur.colmv_use ? colmv_field[ctu][r][centre][0] : 0;
-      py[2] = cur.colmv_use ? colmv_field[ctu][r][centre][1] : 0;
+      above_ok = 1'b1;
+      if (cy > 0 && w == 64 && cx + 1 < pic_cols) begin
+        above_x = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvx;
+        above_y = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvy;
+      end else if (cy > 0) begin
+        above_x = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvx;
+        above_y = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvy;
+      end else begin
+        above_ok = 1'b0;
+      end
+      if (left_ok && above_ok && above_x == left_x && above_y == left_y) above_ok = 1'b0;
+      listed = 0;
+      if (left_ok) begin
+        px[1] = left_x;
+        py[1] = left_y;
+        listed++;
+      end
+      if (above_ok) begin
+        px[1+listed] = above_x;
+        py[1+listed] = above_y;
+        listed++;
+      end
+      if (listed < 2 && cur.colmv_use) begin
+        px[1+listed] = colmv_field[ctu][r][centre][0];
+        py[1+listed] = colmv_field[ctu][r][centre][1];
+        listed++;
+      end
+      while (listed < 2) begin
+        px[1+listed] = 0;
+        py[1+listed] = 0;
+        listed++;
+      end
       for (int p = 0; p < 3; p++) begin
         px[p] = clamp(px[p], -cur.range_x, cur.range_x);
         py[p] = clamp(py[p], -cur.range_y, cur.range_y);
