@@ -79,9 +79,8 @@ PERF_ARGS_truth_vertical      = $(PERF_TRUTH)
 PERF_ARGS_truth_noise         = $(PERF_TRUTH)
 PERF_ARGS_truth_testsrc       = $(PERF_TRUTH)
 
-# Failing measurements kept in. The test pattern misses the true-displacement share in the
-# model itself, because CTUs whose window reaches past the bottom edge pick a wrong coarse vector.
-PERF_KNOWN ?= perf-large-truth_testsrc
+# failing measurements kept in, each also a known issue in the README
+PERF_KNOWN ?=
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
 # reference, the same case without the retune, with the memory and notify port held to fixed

@@ -108,19 +108,19 @@ channel and a stalling notify port, unless the row says otherwise.
 
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
-| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,969 | 7,919 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,162 | 9,087 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,421 | 4,535 | at most 2,500 / 10,000 | `make -C dv perf` |
-| sustained cycles per CTU, 512x320 pan | 1,990 | 6,836 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,745 | 9,309 | stated, not held | `make test` |
+| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 2,025 | 7,647 | at most 2,500 / 10,000 | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,221 | 9,090 | | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,430 | 4,483 | at most 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, 512x320 pan | 1,990 | 6,838 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,769 | 9,306 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,405 | 9,053 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,973 and 1,091 | 25,139 and 1,114 | | `make -C dv perf` |
+| bytes read and written per CTU, full width | 25,973 and 1,091 | 25,138 and 1,106 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
 | staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
-| textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 99.77%, 99.00% | | at least 98% each | `make -C dv perf` |
+| textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
-| the same, 1920x256 test pattern pan (-100,+48) | 86.7% | | at least 98% | `make -C dv perf` |
+| the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
 | cells, area, flops | 1,073,103 cells, 1,024,558 um2, 246,091 flops | 747,765 cells, 485,844 um2, 177,917 flops | | `make synth` |
 | RAM macros, macro bits | 462 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 57 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,767,168 bits | 1,130 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 57 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,036,224 bits | | `make synth` |
 | worst setup slack at the slow corner, layout estimated | +23.4 ps | +65.6 ps | at least 0 at 3,125 ps | `make synth` |
@@ -128,13 +128,15 @@ channel and a stalling notify port, unless the row says otherwise.
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
-The full-width rows were measured on the present RTL (`perf_2160p` and
-`perf_1080p` of `make -C dv perf`). The rows for all contexts at once and the
-true-displacement clips were measured before the RAM macro mapping, the coarse
-search fix and the dependency fix were merged, and were not repeated since.
-The reconfiguration rows were measured again after the post-commit copy was
-changed to let edit-bank requests go ahead, with the same figures at both
-builds.
+The rows measured by `make -C dv perf` and `make test` were measured after
+the change of the refinement predictors and the row-start anchor, on a tree
+without the result handoff into the classifier's store and without the macro
+choice by floor. The predictor change gives more CTUs three distinct
+refinement predictors (2.04 instead of 1.93 on average in the full-width run),
+which raised the large build's full-width figure from 1,969 to 2,025 cycles
+per CTU. The reconfiguration rows were measured again after the post-commit
+copy was changed to let edit-bank requests go ahead, with the same figures at
+both builds.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -194,12 +196,17 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   in place of 1,920 fakeram7_256x32. Their cell area grows by 22% (144,000
   um2, about the whole growth of the large build's area), since 35 of each
   195 bits are padding. The small build's rings keep 960 fakeram7_256x32.
-- The test-pattern clip `truth_testsrc` (1,920x256, pan (-100,+48)) reaches
-  86.7% of textured blocks at the true displacement, in the model as in the
-  RTL, below the 98% target. CTUs whose window reaches past the bottom edge
-  pick a wrong coarse vector on the repeating pattern. It is kept as a failing
-  measurement in `make -C dv perf` (`PERF_KNOWN`).
-- The 64-sample-wide picture takes 2,745 cycles per CTU at the large build,
+- The test-pattern clip `truth_testsrc` (1,920x256, pan (-100,+48)) meets the
+  98% true-displacement target by one block (1,346 of 1,372 textured blocks,
+  98.10%, `make -C dv perf`). Of the 26 misses, 24 lie on vertical colour-bar
+  edges in the first CTU row of a picture. Along such an edge every vertical
+  displacement gives the same SAD, so the anchor decides, and in the first
+  row the anchors descend from the co-located vector of CTU 0, which on this
+  clip comes from a flat area. The other two
+  lie in the bottom CTU row, where the left CTU's 64x64 vector, the anchor, is
+  one pattern period off because most of that CTU matches past the picture
+  edge.
+- The 64-sample-wide picture takes 2,769 cycles per CTU at the large build,
   because the refinement waits for window regions at every row start. The
   figure is stated, not held to the full-width target.
 - Write responses of the memory model arrive after 0 to 12 cycles; the
@@ -257,9 +264,10 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   the bit and `irq` for one cycle before the event sets it again, because the
   error pulse reaches the register file one cycle after the post. The
   specification states this outcome.
-- The macro choice by floor, the decision unit's analysis RAM and the result
-  handoff from the motion search into the classifier's store came after the
-  review of the closure changes and had no design review of their own.
+- The macro choice by floor, the decision unit's analysis RAM, the result
+  handoff from the motion search into the classifier's store, and the
+  refinement predictors and row-start anchor came after the review of the
+  closure changes and had no design review of their own.
 - `.ci/run` takes about 65 minutes on 8 cores, past the half-hour aim: the
   coverage builds and runs of `make coverage` go one after another (about 38
   minutes), `make test` takes about 7 and `make formal` about 6.
