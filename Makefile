@@ -242,7 +242,7 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters of a block that
 # is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow such as a
 # lower utilization for a block whose pins set its size.
-PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial
+PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_decision
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
@@ -250,6 +250,12 @@ LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 # blocks whose pins set their size: the temporal classifier takes the slot table and the CTU open
 PNR_FLOW_fme_temporal ?= CORE_UTILIZATION=10 PLACE_DENSITY=0.30 IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+# The decision unit registers its wide analysis and temporal inputs right at the ports,
+# and its clock tree is about 200 ps long at the slow corner. Every such register then
+# needs hold buffers, about twice the flow's limit, so a second hold repair with a larger
+# budget follows the tree, and the core is larger to make room for the buffers.
+PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) \
+                         HOLD_BUFFER_PERCENT=60
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base

@@ -154,9 +154,20 @@ slow (WC) and fast (BC) corners of ASAP7:
 | fme_axi_manager | 9,313 | 1,033 um2 | 2,101.7 / 53.7 ps | 2,289.1 / 38.5 ps | 0 | proved |
 | fme_record_writer | 16,641 | 1,996 um2 | 1,059.9 / 59.0 ps | 1,782.7 / 37.4 ps | 0 | proved |
 | fme_spatial | 15,363 | 1,894 um2 | 1,009.3 / 77.7 ps | 1,572.5 / 36.5 ps | 0 | proved |
+| fme_decision | 74,036 | 8,477 um2 | 481.2 / 67.2 ps | 1,531.6 / 34.1 ps | 0 | proved |
 
-Every net of these units is routed, and none holds a macro. All four figures
-come from `make pnr`.
+Every net of these units is routed, and none holds a macro. All figures come
+from `make pnr`.
+
+The decision unit registers its analysis and temporal inputs right at its
+ports, and its clock tree is about 200 ps long at the slow corner, so each of
+those registers misses hold against the 100 ps minimum input delay until it is
+padded. Its layout therefore runs a second hold repair after the clock tree,
+with a budget of up to 60% of the instance count in buffers (the flow stops at
+20%), in a core sized for 38% utilization. Of its 74,036 cells, 27,480 are
+hold buffers, and its synthesized netlist holds 39,071. The layout SDC takes
+the far register's clock to arrive 60 ps after the edge, from trees of 60 to
+100 ps, which this unit's own tree exceeds, so the padding is on the safe side.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
 (1,111,558 cells and its RAM macros, before the macro choice by floor and the
