@@ -51,9 +51,11 @@ SYN           = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYN_LIBS)) --sdc $(3)
 # $(call SYN_BLACKBOX,<modules>)  boxes are written without parameters, as static timers need
 # $(call SYN_STAT,<cell usage file>)
 # $(call SYN_MEM_LIMIT,<bits>)  the largest array built from registers, tool default when empty
+# $(call SYN_PARAMS,<name=value ...>)  parameters of the top module, also taken by EQ_REF
 SYN_BLACKBOX  = $(if $(1),--boxes-by-parameters) $(addprefix --blackbox ,$(1))
 SYN_STAT      = --stat $(1)
 SYN_MEM_LIMIT = $(if $(1),--mem-max-bits $(1))
+SYN_PARAMS    = $(addprefix -G ,$(1))
 
 # synthesis of a whole build with the RAM macros as Liberty cells, by tools/syn_top.tcl
 # Each report stands after a line "== <section>" in the log, for syn/synth_report.py.
