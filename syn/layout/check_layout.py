@@ -27,14 +27,17 @@ def unrouted_nets(def_path):
     if not def_path.is_file():
         fail(f"missing layout {def_path}")
     text = def_path.read_text()
-    match = re.search(r"^NETS \d+ ;(.*?)^END NETS", text, re.S | re.M)
+    match = re.search(r"^NETS (\d+) ;(.*?)^END NETS", text, re.S | re.M)
     if not match:
         fail(f"no NETS section in {def_path}")
     unrouted = []
-    for net in match.group(1).split(";"):
-        net = net.strip()
+    nets = [net.strip() for net in match.group(2).split(";") if net.strip()]
+    for net in nets:
         if not net.startswith("-"):
-            continue
+            fail(f"unparsed entry in the NETS section of {def_path}: {net[:60]}")
+    if len(nets) != int(match.group(1)):
+        fail(f"{len(nets)} nets read of {match.group(1)} in {def_path}")
+    for net in nets:
         pins = len(re.findall(r"\(\s*\S+\s+\S+\s*\)", net.split("+")[0]))
         if pins > 1 and "ROUTED" not in net:
             unrouted.append(net.split()[1])
@@ -46,9 +49,15 @@ def corner_slacks(log_path):
         fail(f"missing timing log {log_path}")
     slacks = {}
     for line in log_path.read_text().splitlines():
-        match = re.fullmatch(r"corner (WC|BC) (setup|hold) (-?[0-9.]+)", line.strip())
-        if match:
-            slacks[(match.group(1), match.group(2))] = float(match.group(3))
+        if not line.startswith("corner "):
+            continue
+        match = re.fullmatch(r"corner (WC|BC) (setup|hold) (-?[0-9]+\.[0-9])", line.strip())
+        if not match:
+            fail(f"unparsed line in {log_path}: {line}")
+        key = (match.group(1), match.group(2))
+        if key in slacks:
+            fail(f"second {key[1]} slack at {key[0]} in {log_path}")
+        slacks[key] = float(match.group(3))
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
