@@ -239,9 +239,9 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # layout, block by block, from one config and one SDC
 # Each block is synthesized alone, placed and routed by the flow, timed at the slow
 # and fast corners from its extracted parasitics, checked by syn/layout/check_layout.py
-# and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters of a block that
-# is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow such as a
-# lower utilization for a block whose pins set its size.
+# and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters (NAME=value) of
+# a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
+# such as a lower utilization for a block whose pins set its size.
 PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_decision
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
@@ -256,6 +256,10 @@ PNR_FLOW_fme_temporal ?= CORE_UTILIZATION=10 PLACE_DENSITY=0.30 IO_PLACER_H="M4 
 # budget follows the tree, and the core is larger to make room for the buffers.
 PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) \
                          HOLD_BUFFER_PERCENT=60
+# The source fetch is left out of PNR_BLOCKS. These are the settings of its second
+# attempt, a wider halo across the pins of its 48 register-file macros and a larger
+# core, and the router still failed at those pins.
+PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base
@@ -286,7 +290,7 @@ pnr-block:
 	rm -rf $(pnr_work)
 	mkdir -p $(pnr_work)/eq/in
 	$(call SYN,$(PNR_FILELIST),$(PNR_BLOCK),$(SYN_SDC),$(pnr_work)/synth.v,$(pnr_work)/eq/in/stages, \
-	  $(PNR_PARAMS_$(PNR_BLOCK)) $(call SYN_MEM_LIMIT,$(SYN_MEM_MAX_BITS)) \
+	  $(call SYN_PARAMS,$(PNR_PARAMS_$(PNR_BLOCK))) $(call SYN_MEM_LIMIT,$(SYN_MEM_MAX_BITS)) \
 	  $(call SYN_STAT,$(pnr_work)/cells.txt)) > $(pnr_work)/synth.log 2>&1
 	$(call PNR,$(LAYOUT_CONFIG),$(pnr_work)/synth.v,$(LAYOUT_SDC),finish) \
 	  DESIGN_NAME=$(PNR_BLOCK) WORK_HOME=$(abspath $(pnr_work)) $(PNR_FLOW_$(PNR_BLOCK)) \
@@ -297,7 +301,7 @@ pnr-block:
 	  LAYOUT_SPEF=$(pnr_results)/6_final.spef \
 	  $(STA) -no_init -exit syn/layout/corner_slack.tcl > $(pnr_work)/timing.log 2>&1
 	python3 syn/layout/check_layout.py $(pnr_work) $(PNR_BLOCK) $(pnr_work)/timing.log
-	$(call EQ_REF,$(PNR_FILELIST),$(PNR_BLOCK),$(pnr_work)/eq/in/ref.v,$(PNR_PARAMS_$(PNR_BLOCK))) \
+	$(call EQ_REF,$(PNR_FILELIST),$(PNR_BLOCK),$(pnr_work)/eq/in/ref.v,$(call SYN_PARAMS,$(PNR_PARAMS_$(PNR_BLOCK)))) \
 	  > $(pnr_work)/eq/ref.log 2>&1
 	cp $(pnr_results)/6_final.v $(pnr_work)/eq/in/net.v
 	$(call EQ_JOB,$(PNR_BLOCK),in/ref.v,in/net.v,in/stages) > $(pnr_work)/eq/job.yaml
