@@ -2,6 +2,7 @@
 # usage: eq_job.sh TOP REFERENCE NETLIST STAGES LIBERTY... > job.yaml
 # Paths are relative to the folder the check runs in, and every input lies one
 # folder below it, because the checker refuses inputs in its working folder.
+# EQ_GOLDEN_X=dont_care lets an x of the reference stand for any value.
 set -eu
 top=$1
 reference=$2
@@ -17,7 +18,7 @@ verilog_design1_top: '${top}'
 verilog_design2_top: '${top}'
 liberty_files: [${libraries%, }]
 mode: replace
-golden_x: free
+golden_x: ${EQ_GOLDEN_X:-free}
 coarse_cells: true
 clock: ['clk']
 hints: ['${stages}']

@@ -84,8 +84,9 @@ EQ = $(EQCHECK) --config $(1) $(2)
 
 # job file of the equivalence check of a netlist against its reference, registers
 # paired freely, one clock
-# $(call EQ_JOB,<top>,<reference>,<netlist>,<stages folder>) > job.yaml
-EQ_JOB = $(abspath tools/eq_job.sh) $(1) $(2) $(3) $(4) $(SYN_LIBS)
+# With dont_care as the last argument an x of the reference may stand for any value.
+# $(call EQ_JOB,<top>,<reference>,<netlist>,<stages folder>,<free or dont_care>) > job.yaml
+EQ_JOB = EQ_GOLDEN_X='$(or $(5),free)' $(abspath tools/eq_job.sh) $(1) $(2) $(3) $(4) $(SYN_LIBS)
 
 # place and route through the OpenROAD flow scripts
 # $(call PNR,<design config>,<netlist>,<sdc>,<make target>)
