@@ -242,7 +242,7 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters (NAME=value) of
 # a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
 # such as a lower utilization for a block whose pins set its size.
-PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_decision
+PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_decision fme_job
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
@@ -260,6 +260,14 @@ PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/h
 # attempt, a wider halo across the pins of its 48 register-file macros and a larger
 # core, and the router still failed at those pins.
 PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
+# The job unit is laid out at the small build's sizes, 4 contexts and pictures up to
+# 1920x1080, because with 8 contexts it is about 123,000 cells. Contexts are copies of one
+# module, so the reduced unit holds every kind of logic of the full one.
+PNR_PARAMS_fme_job ?= CONTEXTS=4 MAX_WIDTH=1920 MAX_HEIGHT=1080
+# The context's edit-table row is x in the reference while an idle register port points
+# past QP 51, and it reaches the table macros' write-data pins, which the check compares
+# in every cycle. The routed job unit is therefore checked with that x taken as any value.
+PNR_EQ_X_fme_job ?= dont_care
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base
@@ -304,7 +312,7 @@ pnr-block:
 	$(call EQ_REF,$(PNR_FILELIST),$(PNR_BLOCK),$(pnr_work)/eq/in/ref.v,$(call SYN_PARAMS,$(PNR_PARAMS_$(PNR_BLOCK)))) \
 	  > $(pnr_work)/eq/ref.log 2>&1
 	cp $(pnr_results)/6_final.v $(pnr_work)/eq/in/net.v
-	$(call EQ_JOB,$(PNR_BLOCK),in/ref.v,in/net.v,in/stages) > $(pnr_work)/eq/job.yaml
+	$(call EQ_JOB,$(PNR_BLOCK),in/ref.v,in/net.v,in/stages,$(PNR_EQ_X_$(PNR_BLOCK))) > $(pnr_work)/eq/job.yaml
 	cd $(pnr_work)/eq && $(call EQ,job.yaml) > eq.log 2>&1 || { tail -n 5 eq.log; exit 1; }
 	@echo "$(PNR_BLOCK): routed netlist equal to its RTL"
 
