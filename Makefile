@@ -261,8 +261,8 @@ PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/h
 # core, and the router still failed at those pins.
 PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
 # The job unit is laid out at the small build's sizes, 4 contexts and pictures up to
-# 1920x1080, because with 8 contexts it is about 123,000 cells. Contexts are copies of one
-# module, so the reduced unit holds every kind of logic of the full one.
+# 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
+# of one module, so the reduced unit holds every kind of logic of the full one.
 PNR_PARAMS_fme_job ?= CONTEXTS=4 MAX_WIDTH=1920 MAX_HEIGHT=1080
 # The context's edit-table row is x in the reference while an idle register port points
 # past QP 51, and it reaches the table macros' write-data pins, which the check compares

@@ -171,14 +171,15 @@ the far register's clock to arrive 60 ps after the edge, from trees of 60 to
 100 ps, which this unit's own tree exceeds, so the padding is on the safe side.
 
 The job unit is laid out at the small build's sizes (`PNR_PARAMS_fme_job`: 4
-contexts, pictures up to 1920x1080), because at the large build's 8 contexts
-it synthesizes to about 123,000 cells. Its contexts are copies of one module
+contexts, pictures up to 1920x1080), because with the large build's 8 contexts
+it is far past the 40,000-cell limit. Its contexts are copies of one module
 beside a shared fetch, dispatch, slot table and completion queue, so the
 reduced unit holds every kind of logic of the full one. At 72,152 cells after
-synthesis it is still past the 40,000-cell limit, and the flow took it whole.
-Its clock tree spans 156 to 303 ps at the slow corner, and the flow's own hold
-repair added 26,412 buffers within its budget. Fewer contexts were not tried.
-Its equivalence proof lets an x of the RTL stand for any value
+synthesis it is still past the limit, and the flow took it whole. Its clock
+tree spans 156 to 303 ps at the slow corner, and the flow's own hold repair
+reached its buffer limit after the clock tree and finished after global
+routing, with 26,412 buffers in all. Fewer contexts were not tried. Its
+equivalence proof lets an x of the RTL stand for any value
 (`PNR_EQ_X_fme_job`), because with the x held free the check ended without an
 answer (see the known issues).
 
