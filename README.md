@@ -158,7 +158,8 @@ slow (WC) and fast (BC) corners of ASAP7:
 | fme_job, 4 contexts, up to 1920x1080 | 108,415 | 15,031 um2 | 1,148.6 / 92.6 ps | 1,884.8 / 34.4 ps | 0 | proved, an x of the RTL taken as any value |
 
 Every net of these units is routed. Only the job unit holds macros (16
-fakeram7_64x25). All figures come from `make pnr`.
+fakeram7_64x25). All figures come from `make pnr`, which took 18.5 minutes for
+the six units with `TOOL_THREADS=4`.
 
 The decision unit registers its analysis and temporal inputs right at its
 ports, and its clock tree is about 200 ps long at the slow corner, so each of
