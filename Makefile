@@ -264,10 +264,6 @@ PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
 # 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
 # of one module, so the reduced unit holds every kind of logic of the full one.
 PNR_PARAMS_fme_job ?= CONTEXTS=4 MAX_WIDTH=1920 MAX_HEIGHT=1080
-# The context's edit-table row is x in the reference while an idle register port points
-# past QP 51, and it reaches the table macros' write-data pins, which the check compares
-# in every cycle. The routed job unit is therefore checked with that x taken as any value.
-PNR_EQ_X_fme_job ?= dont_care
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base

@@ -102,6 +102,7 @@ module fme_job_context
 
   // edit table
   logic [TABLE_LANES-1:0][7:0] edit_table_q[QP_COUNT];
+  logic [TABLE_LANES-1:0][7:0] edit_table_view[1 << QP_W];
   qp_row_t req_row;
   logic [QP_W-1:0] copy_index;
   qp_row_t copy_row;
@@ -348,9 +349,19 @@ module fme_job_context
   // write saves. The other serves the copy and a dispatch read of a row not yet copied,
   // taken in the cycle after the pick while the copy is paused, which keeps the pick out
   // of its select.
-  assign req_row    = edit_table_q[req_qp];
+  // Rows past QP_MAX read as zero, so an out-of-range index never carries an
+  // unknown row onto the RAM's write data.
+  for (genvar row = 0; row < (1 << QP_W); row++) begin : g_table_view
+    if (row < QP_COUNT) begin : g_row
+      assign edit_table_view[row] = edit_table_q[row];
+    end else begin : g_pad
+      assign edit_table_view[row] = '0;
+    end
+  end
+
+  assign req_row    = edit_table_view[req_qp];
   assign copy_index = sched_from_edit_q ? desc_q.qp : copy_row_q;
-  assign copy_row   = edit_table_q[copy_index];
+  assign copy_row   = edit_table_view[copy_index];
 
   always_comb begin
     edit_lane_write = '0;
