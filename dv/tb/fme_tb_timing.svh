@@ -144,6 +144,7 @@
   // event cycle of a picture: 0 the source read of its last CTU, 1 the write response of
   // its last CTU's last record burst (its retirement), 2 the landing of its descriptor
   task automatic timing_wait_event(int ctx, longint poc, int kind, output longint unsigned event_cycle);
+    /* verilator no_inline_task */
     string picture = picture_key(ctx, poc);
     string key = picture;
     event_cycle = 0;
@@ -172,6 +173,7 @@
   // a picture's event
   task automatic timing_steer(bit table_write, int ctx, longint poc, int offset, int kind, int qp,
                               int thr_homogeneous, int thr_flat);
+    /* verilator no_inline_task */
     longint unsigned event_cycle;
     longint unsigned w_cycle;
     int hits_before = timing_hits(table_write, kind);
@@ -249,6 +251,7 @@
   endtask
 
   task automatic timing_wait_landing(string key, output longint unsigned landing_cycle);
+    /* verilator no_inline_task */
     longint unsigned start = timing_cycle;
     while (!timing_descriptor_landed.exists(key) && timing_cycle - start < 20000) @(posedge clk);
     check(timing_descriptor_landed.exists(key), $sformatf("descriptor %s landed", key));

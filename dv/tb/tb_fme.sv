@@ -715,7 +715,11 @@ module tb_fme;
     popped = 1'b1;
   endtask
 
+  // Tasks inlined by Verilator keep their string variables in the module, so host threads
+  // waiting in one task at the same time would share them. Every task that holds a string
+  // across a wait is kept out of line.
   task automatic wait_completion(int ctx, longint poc, int status, int ctus, bit any_ctus);
+    /* verilator no_inline_task */
     completion_t entry;
     string key = picture_key(ctx, poc);
     host_waiting++;
@@ -746,6 +750,7 @@ module tb_fme;
 
   // first record of a picture has landed
   task automatic wait_notified(int ctx, longint poc);
+    /* verilator no_inline_task */
     string key = picture_key(ctx, poc);
     host_waiting++;
     while (!picture_notifies.exists(key)) begin
