@@ -160,7 +160,10 @@ module tb_fme_window #(
   endfunction
 
   // planes in the tiled layouts
+  // The setup tasks stay out of line, because inlined at every call they made one C++
+  // function of 40 MB whose compile took most of the coverage build.
   task automatic fill_plane(int plane, int width, int height);
+    /* verilator no_inline_task */
     int cols = cols_of(width);
     int rows = (height + 63) / 64;
     plane_width[plane]  = width;
@@ -215,6 +218,7 @@ module tb_fme_window #(
   endtask
 
   task automatic fill_field(int index, int ctus);
+    /* verilator no_inline_task */
     for (int ctu = 0; ctu < ctus; ctu++) begin
       for (int beat_index = 0; beat_index < 16; beat_index++) begin
         logic [255:0] beat;
@@ -726,6 +730,7 @@ module tb_fme_window #(
   task automatic add_picture(int width, int height, bit [1:0] ref_use, bit colmv_use, int plane0,
                              int plane1, int field_index, int dep_on = -1, int limit_at = -1,
                              int limit_to = 0);
+    /* verilator no_inline_task */
     picture_t pic;
     pic.width = width;
     pic.height = height;
