@@ -170,8 +170,15 @@ formal: | $(BUILD_DIR)/formal
 # Lines or branches under 90%, a listed cover point that no run hit and that the plan
 # does not name as a known gap, and a step that does not build, run or pass all fail
 # the target.
+# Builds and runs go side by side in COVERAGE_JOBS slots. A build takes COVERAGE_THREADS
+# of them, and no more than COVERAGE_BUILDS build at once, because each needs a few GB.
+COVERAGE_JOBS    ?= $(or $(JOBS),$(shell nproc))
+COVERAGE_THREADS ?= 2
+COVERAGE_BUILDS  ?= 3
+
 coverage:
-	dv/scripts/coverage.sh $(BUILD_DIR)/coverage
+	COVERAGE_JOBS=$(COVERAGE_JOBS) COVERAGE_THREADS=$(COVERAGE_THREADS) COVERAGE_BUILDS=$(COVERAGE_BUILDS) \
+	  dv/scripts/coverage.sh $(BUILD_DIR)/coverage
 
 $(BUILD_DIR)/formal:
 	mkdir -p $@

@@ -9,6 +9,13 @@ writes the figures to ``build/coverage/report.txt``. The target is 90% of
 lines and 90% of branches over ``rtl/``, and every cover point of the test
 plan hit at the builds the plan names.
 
+Builds, case generation and runs go side by side in ``COVERAGE_JOBS`` slots,
+the core count unless ``JOBS`` or the variable itself says otherwise. A build
+takes ``COVERAGE_THREADS`` slots (2) and no more than ``COVERAGE_BUILDS``
+builds (3) run at once, to bound memory. The two top-level builds start first,
+and each run starts as soon as its build and its case are ready. The report
+gives the time of every step.
+
 What is measured
 ----------------
 
@@ -61,15 +68,30 @@ top level    ``tb_fme``, large and       quick_testsrc, quick_testsrc with
                                          malformed_skip, abort_queued with
                                          ``+latency=200``, read_error_dependent,
                                          retune_queued, edge_partial,
-                                         multi_context and many_pictures
+                                         multi_context, many_pictures,
+                                         same_cycle_registers,
+                                         commit_at_dispatch with
+                                         ``+latency=40``, commit_at_retire and
+                                         doorbell_in_abort with ``+latency=200``
 ===========  ==========================  ==========================================
 
 A run counts only when it exits with status 0 and prints its testbench's own
-pass line. The top-level runs of abort_queued and multi_context fail in this
-build at both sizes, with or without the cover points, because some of their
-pictures get no completion entry. They are kept, reported as known issues and
-do not fail the target. The motion and window testbenches are skipped when their folders
-are absent, and the report lists every step that ran.
+pass line. A run named in ``COVERAGE_KNOWN_FAILING`` (as
+``top_large/abort_queued__latency_200``, say) is reported as a known issue
+without failing the target, and the list is empty. The motion and window
+testbenches are skipped when their folders are absent, and the report lists
+every step that ran.
+
+The host script of the top-level testbench runs its parallel sections as
+threads of one module. Verilator inlines tasks and keeps the string variables
+of an inlined task in the module, so two threads waiting in the same task
+share them, where the simulator of ``make test`` gives every call its own.
+This made abort_queued, multi_context and doorbell_in_abort fail in this build
+alone: a thread that waited for a completion marked the picture of another
+context as complete, and the counters check and the end-of-run check then
+found pictures without a completion entry. Every task that holds a string
+across a wait is therefore marked ``/* verilator no_inline_task */``, and a
+new task of that kind needs the same mark.
 
 Cover points
 ------------

@@ -262,13 +262,12 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
 - A reader of the full-resolution ring that never leaves an idle cycle holds
   fill writes back without bound. The motion search always leaves one, which
   the formal proof relies on.
-- In the line-coverage build, abort_queued, multi_context and
-  doorbell_in_abort end with pictures that have no completion entry and with
-  more CTUs counted than completed, although the same cases pass in
-  `make test`. The cause is not known (the coverage build also differs in how
-  the memory model's tasks are scheduled). The three runs are listed in
-  `make coverage` as known failures, and the cover points only they reach are
-  known gaps in doc/test_plan.rst.
+- Verilator, which builds the testbenches of `make coverage`, keeps the
+  string variables of an inlined task in the module, so host threads of the
+  top-level testbench that wait in one task at the same time share them. The
+  tasks that hold a string across a wait are kept out of line (doc/coverage.rst,
+  section Testbenches). A new task of that kind needs the same mark, or the
+  parallel cases fail in `make coverage` alone.
 - Cover points that `make coverage` does not reach are listed, each with its
   reason, in the known gaps of doc/test_plan.rst.
 - Mutant rows 8 and 24 are proved equivalent on the changed expression only,
