@@ -85,8 +85,8 @@ include/fme_regs.h.
 | `make gate` | the large build's synthesized netlist (after `make synth`) against the reference model from unknown register values |
 | `make synth-unit TOP=... UNIT_FILES=...` | synthesis and timing of one unit |
 
-`.ci/run` installs what the tests need and runs `make lint elab test formal
-coverage mutants`. `make -C dv perf`, `make synth`, `make pnr` and `make gate`
+`.ci/run` installs what the tests need and runs `make lint elab test coverage
+mutants` one after another, with `make formal` alongside. `make -C dv perf`, `make synth`, `make pnr` and `make gate`
 are release steps outside CI. The tools behind each step, and their versions,
 are listed in tools/README.rst.
 
