@@ -49,7 +49,9 @@ Each testbench is built from its own file list and top, as its makefile gives
 them. Lists that name a checker file twice are flattened with every file kept
 once, because Verilator stops on a second copy of a bind. The top-level
 testbench is built with Verilator's ``IMPURE`` check turned off, because the
-tasks of its memory model read testbench variables.
+tasks of its memory model read testbench variables. So is the window
+testbench, whose setup tasks are kept out of line because their inlined calls
+made one C++ function of 40 MB.
 
 ===========  ==========================  ==========================================
 testbench    top                         runs
@@ -109,23 +111,27 @@ Results
 -------
 
 ``make coverage`` measured the figures below on the unit testbenches and the
-top-level runs at both builds. Every folder meets the target. Of the cover
-points of the test plan, 17 were hit at every build they name and the others
-are listed as known gaps there.
+top-level runs at both builds. The total meets the target. The common folder
+does not, because the macro choice function of the RAM wrappers
+(``fme_ram_1r1w``, ``fme_ram_sp``) runs only at elaboration, so its lines and
+branch arms are never counted as run. Of the 41 cover points of the test plan,
+27 were hit at every build they name, and the other 14 are listed as known
+gaps there.
 
 ==========  =========  ========
 unit        lines %    branch %
 ==========  =========  ========
 analysis    98.9       100.0
 axi         100.0      100.0
-common      100.0      100.0
-decision    99.2       99.4
-job         100.0      99.6
-motion      98.8       96.9
+common      68.1       90.9
+decision    99.2       99.5
+job         100.0      100.0
+macros      100.0      100.0
+motion      98.8       97.3
 source      100.0      100.0
 window      97.8       98.7
 writer      100.0      100.0
-total       99.0       98.9
+total       98.1       98.8
 ==========  =========  ========
 
 Lines or branches under 90% fail ``make coverage``, and so do a build, run or

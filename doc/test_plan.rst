@@ -168,10 +168,6 @@ point                                    reason
 ``cov_write_error``                      no top-level case injects a write error; regs and datapath test it
 ``cov_all_contexts_busy``                no top-level case runs every context of the small build at once
 ``cov_commit_rejected``                  no top-level case commits a bad configuration; regs tests it
-``cov_status_aborted``                   abort_queued fails in the coverage build (known issue), so no run reaches it
-``cov_abort_done``                       abort_queued fails in the coverage build (known issue), so no run reaches it
-``cov_all_slots_busy``                   multi_context fails in the coverage build (known issue), so no run reaches it
-``cov_doorbell_during_abort``            doorbell_in_abort fails in the coverage build (known issue); make test hits it
 ``cov_cpl_queue_full``                   many_pictures fills the queue at the large build only
 ``cov_cpl_pop_at_full``                  many_pictures fills the queue at the large build only
 ``cov_cpl_pop_empty``                    the top-level host pops only after reading a nonzero count; regs tests it
