@@ -12,9 +12,10 @@ plan hit at the builds the plan names.
 Builds, case generation and runs go side by side in ``COVERAGE_JOBS`` slots,
 the core count unless ``JOBS`` or the variable itself says otherwise. A build
 takes ``COVERAGE_THREADS`` slots (2) and no more than ``COVERAGE_BUILDS``
-builds (3) run at once, to bound memory. The two top-level builds start first,
-and each run starts as soon as its build and its case are ready. The report
-gives the time of every step.
+builds (3) run at once, to bound memory. The analysis build, whose C++ is the
+largest, starts first with twice the threads, and the two top-level builds
+follow. Each run starts as soon as its build and its case are ready, and the
+report gives the time of every step.
 
 What is measured
 ----------------

@@ -39,16 +39,16 @@ fail() {
   echo fail > "$STATUS_FILE"
 }
 
-# build NAME TOP OPTIONS...
+# build NAME THREADS TOP OPTIONS...
 build() {
-  local name=$1 top=$2
-  shift 2
+  local name=$1 jobs=$2 top=$3
+  shift 3
   local dir=$out/$name
   local start=$SECONDS
   mkdir -p "$dir"
   rm -f "$dir/obj/V$top"
   echo "coverage: build $name"
-  if timeout "$limit" "$verilator" --binary --timing --assert -Wno-fatal -j "$threads" \
+  if timeout "$limit" "$verilator" --binary --timing --assert -Wno-fatal -j "$jobs" \
        --coverage-line --coverage-user --x-initial unique \
        --output-split 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
        --Mdir "$dir/obj" --top-module "$top" "$@" >"$dir/build.log" 2>&1; then
@@ -156,9 +156,12 @@ add() {
   step_count=$((step_count + 1))
 }
 
-# add_build NAME TOP OPTIONS...
+# add_build NAME TOP OPTIONS..., with BUILD_THREADS threads when set
 add_build() {
-  add build "build:$1" "$threads" "" build "$@"
+  local jobs=${BUILD_THREADS:-$threads}
+  local name=$1
+  shift
+  add build "build:$name" "$jobs" "" build "$name" "$jobs" "$@"
 }
 
 # add_run NAME LABEL TOP PASS_PATTERN [case:CASE] PLUSARGS...
@@ -181,7 +184,12 @@ top_runs=${COVERAGE_TOP_RUNS:-quick_testsrc quick_testsrc:+irq:+notify_ready=30 
 known_failing=${COVERAGE_KNOWN_FAILING:-}
 top_cases=$(for entry in $top_runs; do echo "${entry%%:*}"; done | sort -u)
 
-# The top-level builds and their runs take longest, so they go first.
+# The analysis build compiles one group of C++ files a thread, some 120 MB in all, so it
+# goes first with twice the threads. The top-level builds and their runs follow.
+flat_list analysis dv/unit/analysis/fme_analysis_rtl.f dv/unit/analysis/fme_analysis_tb.f
+BUILD_THREADS=$((2 * threads > slots ? slots : 2 * threads)) \
+  add_build analysis fme_analysis_tb -f "$out/analysis/files.f"
+
 # The memory model's tasks read testbench variables, which Verilator refuses as IMPURE
 # unless that check is turned off.
 add_build top_large tb_fme -f rtl/fme_large.f -f rtl/fme_macros.f -f rtl/checkers/fme_checkers.f -f dv/tb/tb.f \
@@ -192,11 +200,9 @@ for case_name in $top_cases; do
   add generate "generate:$case_name" 1 "" generate "$case_name"
 done
 
-# the unit builds, longest first
+# the other unit builds, longest first
 # The window testbench keeps its setup tasks out of line, and they read its variables.
 add_build decision fme_decision_tb -f dv/unit/decision/fme_decision_tb.f
-flat_list analysis dv/unit/analysis/fme_analysis_rtl.f dv/unit/analysis/fme_analysis_tb.f
-add_build analysis fme_analysis_tb -f "$out/analysis/files.f"
 if [ -f dv/unit/window/tb_fme_window.f ]; then
   add_build window tb_fme_window -f dv/unit/window/tb_fme_window.f -Wno-IMPURE
 fi
