@@ -293,9 +293,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   handoff from the motion search into the classifier's store, and the
   refinement predictors and row-start anchor came after the review of the
   closure changes and had no design review of their own.
-- `.ci/run` takes about 65 minutes on 8 cores, past the half-hour aim: the
-  coverage builds and runs of `make coverage` go one after another (about 38
-  minutes), `make test` takes about 7 and `make formal` about 6.
+- `.ci/run` has not been timed on 8 cores since `make coverage` began to run
+  its builds and runs side by side and `make formal` to run beside the other
+  steps, so the half-hour aim is not yet shown to be met. With four slots on a
+  machine shared with other jobs, `make coverage` took 19 minutes (2,640 CPU
+  seconds), where its steps one after another add up to 35 minutes.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
 - The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
