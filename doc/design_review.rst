@@ -334,3 +334,106 @@ Result store:
   cycle of its request and held while the record writer stalls.
 - The cost pipeline's store read overlaps the load state, so the store adds
   no cycle per node.
+
+Later changes
+-------------
+
+Four architecture changes that came after the closure changes were reviewed
+in the same way, from the requirements and the plan alone: the macro choice
+by floor with the placement halo, the decision unit's analysis RAM, the
+result handoff from the motion search into the classifier's store, and the
+refinement predictors with the row-start anchor. The cell outlines and
+Liberty areas of the platform, the layout config and the history of the
+README's figures were also read. The RTL, the testbench and the model were
+not opened, so neither row below has been checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 20
+     - The RAM macros table gives 463 macros in the large build and 1,131 in
+       the small build, 58 of them ``fakeregfile_128x64``, as ``make synth``
+       counts them. The README's ``make synth`` row gives 462 and 1,130 with
+       57, and 20,767,168 and 9,036,224 macro bits. That run was made before
+       the result store became one RAM a reference (one 90 x 430 array on
+       seven macros, now two 128 x 215 arrays on four each) and before the
+       result handoff and the predictor change, and the README does not say
+       so. By the plan's own choice rule the design has 463 and 1,131 macros
+       and 20,775,360 and 9,044,416 macro bits, and its cells, area and
+       slacks are not known.
+     - low
+     - Proposed: run ``make synth`` again and give its figures in the
+       README, or name the tree they were taken on. Not done here, because
+       synthesis is a long job. The README's known issues now say that the
+       synthesis rows predate the store change.
+     - ``make synth``, which reports the macros by cell.
+   * - 21
+     - At the last CTU column of a picture of the build's full width (60
+       columns at 3,840 samples, 30 at 1,920) with ``cy > 0``, the snapshot
+       reads the above-right word ``cx + 1``, which is word 60 (30) of the
+       60-word (30-word) ``u_line``. The plan reads both words without a
+       condition. The wrapper's rule that row selects past the last tile row
+       read zero does not cover this word, which lies inside the single
+       64-word ``fakeram7_64x25`` tile and is never written, so the held
+       word takes data that no write defined. B0 is unavailable
+       there and the word is not used, but elsewhere the plan pads its
+       tables so that no read passes their end.
+     - low
+     - Proposed: skip the above-right read when ``cx + 1`` equals the CTU
+       column count, and let the RAM checkers assert that every address is
+       below the array's depth. Whether the RTL already skips the read was
+       not checked.
+     - The full-width runs of ``make -C dv perf`` (3840x320 and 1920x320,
+       five CTU rows) with that assertion in place.
+
+These cases were worked through without finding a fault.
+
+Macro choice by floor (beyond rows 20 and 21):
+
+- The cell of every array in the RAM macros table was recomputed from the
+  cells' LEF outlines grown by the layout config's 2 um halo on every side,
+  and matches the table with no ties. Without the halo the per-QP tables, the
+  large build's full-resolution rings, the small build's decimated rings and
+  the vector line would take other cells, so the halo and the rule do have to
+  change together. The large rings' cell area growth (22%, about
+  144,000 um2) follows from the Liberty areas, and their floor shrink (9%)
+  from the outlines.
+- A read and a write on different tile rows of one ``fme_ram_1r1w`` (source
+  buffer, analysis words) and a read of a ring bank followed by a write to
+  another of its tiles give the same old-word and held-word results as on a
+  single tile, whatever the cell.
+- The analysis words (170 on two 128-word tiles) and the result store (45
+  words an entry from addresses 0 and 64) are addressed only below their
+  depth.
+
+The cases worked for the analysis RAM were a result held across the
+85-cycle copy, a reset and an abort in mid-copy, back-to-back CTUs with the
+FIFO full, and an emitter read of the head entry while the copy writes the
+other entry.
+
+The cases worked for the result handoff were CTUs that search two
+references, one (either one) or none, an open refused under decision
+backpressure when a refinement ends, the first eight words read and cleared
+before the second reference's first candidate in cycle 8 and the rest before
+cycle 57 (204 in the small build), a second reference whose first patch
+lands after its handoff has begun, the next CTU's first refinement during
+the handoff, the line buffer and anchor vectors taken at the handoff start,
+and a reset in mid-handoff. The budgets of 2,406 and 9,094 engine cycles are
+not derived in the plan and were not rebuilt here, but by the plan's
+sequencing the handoff adds no engine cycle to a full-range CTU with two
+references.
+
+The cases worked for the predictors and the anchor were the first CTU of a
+picture, the first CTU of every later row, a picture one CTU wide, the last
+column and the 56-row bottom row of a 1080-row picture, and a picture that
+follows an aborted or failed picture or a picture of another context. A row
+start reads the 64x64 register only after the last CTU of the row above in
+the same picture, because the CTUs of a picture reach the motion search
+together and in raster order, and a picture cut short stops at its CTU
+limit.

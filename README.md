@@ -291,8 +291,15 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   specification states this outcome.
 - The macro choice by floor, the decision unit's analysis RAM, the result
   handoff from the motion search into the classifier's store, and the
-  refinement predictors and row-start anchor came after the review of the
-  closure changes and had no design review of their own.
+  refinement predictors and row-start anchor were reviewed from the
+  requirements and the plan alone (Design review, section Later changes).
+  Rows 20 and 21 are open and were not checked against the RTL. The
+  synthesis rows of the measured results (cells, area, flops, macros,
+  slacks) were taken before the result store became one RAM a reference, so
+  they give 462 and 1,130 macros where the design now has 463 and 1,131. At
+  the last column of a full-width picture the plan's snapshot reads word 60
+  (30 in the small build) of the 60-word (30-word) vector line, past its
+  end. The word is not used, and whether the RTL skips the read is not known.
 - `.ci/run` has not been timed on 8 cores since `make coverage` began to run
   its builds and runs side by side and `make formal` to run beside the other
   steps, so the half-hour aim is not yet shown to be met. With four slots on a
