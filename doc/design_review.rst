@@ -345,7 +345,7 @@ result handoff from the motion search into the classifier's store, and the
 refinement predictors with the row-start anchor. The cell outlines and
 Liberty areas of the platform, the layout config and the history of the
 README's figures were also read. The RTL, the testbench and the model were
-not opened, so neither row below has been checked against the RTL.
+not opened, so no row below has been checked against the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -391,10 +391,22 @@ not opened, so neither row below has been checked against the RTL.
        not checked.
      - The full-width runs of ``make -C dv perf`` (3840x320 and 1920x320,
        five CTU rows) with that assertion in place.
+   * - 22
+     - The RAM macros section says that all cells of a kind cost nearly the
+       same cell area per bit. In the Liberty files every ``fakeram7`` cell
+       costs 0.042 um2 a bit except ``fakeram7_64x256`` at 0.093, and
+       ``fakeregfile_128x64`` costs 0.034 um2 a bit against 0.056 for
+       ``fakeregfile_64x64`` and ``fakeregfile_32x46``. The choice itself is
+       not affected, because it compares floors directly.
+     - low
+     - Proposed: state the areas per bit as they are, or drop the sentence,
+       since the floor rule needs no such premise.
+     - No test, because only the reasoning is wrong. ``make synth`` reports
+       the cells chosen.
 
 These cases were worked through without finding a fault.
 
-Macro choice by floor (beyond rows 20 and 21):
+Macro choice by floor (beyond rows 20 to 22):
 
 - The cell of every array in the RAM macros table was recomputed from the
   cells' LEF outlines grown by the layout config's 2 um halo on every side,

@@ -293,7 +293,7 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   handoff from the motion search into the classifier's store, and the
   refinement predictors and row-start anchor were reviewed from the
   requirements and the plan alone (Design review, section Later changes).
-  Rows 20 and 21 are open and were not checked against the RTL. The
+  Rows 20 to 22 are open and were not checked against the RTL. The
   synthesis rows of the measured results (cells, area, flops, macros,
   slacks) were taken before the result store became one RAM a reference, so
   they give 462 and 1,130 macros where the design now has 463 and 1,131. At
