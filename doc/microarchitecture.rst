@@ -866,8 +866,9 @@ Line buffer
 
 ``fme_motion_mv_line`` keeps one RAM word per CTU column with the bottom-row
 8x8 vectors of both references, and registers for the previous CTU's right
-column and 64x64 vector. The snapshot reads the word above and the word
-above-right. The above-left vector comes from the previous CTU's above word,
+column and 64x64 vector. The snapshot reads the word above and, where a CTU
+to the right exists, the word above-right, so no read passes the last column.
+The above-left vector comes from the previous CTU's above word,
 copied before the new read, because the left CTU's write-back has already
 replaced it in the RAM. Availability follows the CTU position, the
 in-picture size and the searched references. At a row start the 64x64
@@ -1187,8 +1188,8 @@ by depth and width with the cell of least floor area for its depth and width,
 taking the one with fewer tiles on a tie. The floor of a tile is its LEF
 outline grown by the 2 um halo that placement keeps on every side of a macro
 (``MACRO_PLACE_HALO`` in the layout config), so the two must be changed
-together. All cells of a kind cost nearly the same cell area per bit, so the
-choice weighs the bits that a tile wastes against the halo, power straps and
+together. Every ``fakeram7`` cell but ``fakeram7_64x256`` costs about 0.042 um2
+a bit, and the register-file cells 0.034 to 0.056, so the choice weighs the bits that a tile wastes against the halo, power straps and
 routing that every further macro brings. Small cells win where their depth
 or width fits the array well, and tall cells win for deep arrays. A
 full-resolution ring bank of the large build (6,000 x 160) takes 15

@@ -121,10 +121,10 @@ channel and a stalling notify port, unless the row says otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,073,103 cells, 1,024,558 um2, 246,091 flops | 747,765 cells, 485,844 um2, 177,917 flops | | `make synth` |
-| RAM macros, macro bits | 462 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 57 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,767,168 bits | 1,130 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 57 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,036,224 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +23.4 ps | +65.6 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +503.8 ps (analysis unit) | +511.4 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| cells, area, flops | 1,012,443 cells, 1,016,176 um2, 225,839 flops | 682,196 cells, 476,515 um2, 157,457 flops | | `make synth` |
+| RAM macros, macro bits | 463 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,775,360 bits | 1,131 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,044,416 bits | | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +4.8 ps | +8.4 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +564.9 ps (motion search) | +581.0 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
@@ -185,10 +185,10 @@ equivalence proof lets an x of the RTL stand for any value
 answer (see the known issues).
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-(1,111,558 cells and its RAM macros, before the macro choice by floor and the
-decision unit's analysis RAM) in the event simulator from unknown register
-values: every record matched the model, and every control output was known
-from reset on. It was not repeated on the present netlist.
+(1,012,443 cells and its 463 RAM macros) in the event simulator from unknown
+register values: every record matched the model, and every control output was
+known from reset on. That netlist was synthesized before the last change of the
+job unit, which reads edit-table rows past QP 51 as zero.
 
 ## Known issues
 
@@ -205,13 +205,17 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   search are far past the 40,000-cell limit for a block and have no reduced
   layout yet, so the full design has no layout and no routed-netlist
   equivalence proof.
-- Synthesis timing is an estimate before layout, with margins of 23 ps (large)
-  and 66 ps (small). The worst path of each unit is timed on the synthesized
-  netlist once the buffer trees that synthesis leaves to layout are built, but
-  without wires or a clock tree, so its margins (504 ps and 511 ps) are far
-  wider than the estimate's. `make synth` fails on a negative slack in either.
-  The netlist as written, whose heavy nets have no buffers, misses by up to
-  4.5 ns and is not what layout times.
+- Synthesis timing is an estimate before layout, with margins of 4.8 ps
+  (large) and 8.4 ps (small), so layout may well miss at these paths. The
+  large build's worst path runs from the motion search's CTU register into the
+  refinement's predictor register (the left and above candidate selection),
+  and the small build's from a partition vector into the refinement trackers.
+  Neither has been pipelined. The worst path of each unit is also timed on the
+  synthesized netlist once the buffer trees that synthesis leaves to layout are
+  built, but without wires or a clock tree, so its margins (565 ps and 581 ps)
+  are far wider than the estimate's. `make synth` fails on a negative slack in
+  either. The netlist as written, whose heavy nets have no buffers, misses by
+  up to 25 ns and is not what layout times.
 - The macros' Liberty files exist at the typical corner only, so the macros
   are timed there while the cells use the slow corner. Every fakeram7 and
   fakeregfile cell gives the same 218 ps read access and 50 ps setup whatever
@@ -293,13 +297,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   handoff from the motion search into the classifier's store, and the
   refinement predictors and row-start anchor were reviewed from the
   requirements and the plan alone (Design review, section Later changes).
-  Rows 20 to 22 are open and were not checked against the RTL. The
-  synthesis rows of the measured results (cells, area, flops, macros,
-  slacks) were taken before the result store became one RAM a reference, so
-  they give 462 and 1,130 macros where the design now has 463 and 1,131. At
-  the last column of a full-width picture the plan's snapshot reads word 60
-  (30 in the small build) of the 60-word (30-word) vector line, past its
-  end. The word is not used, and whether the RTL skips the read is not known.
+  Rows 20 to 22 found only a stale synthesis row, a read of the vector line
+  that the RTL does not make, and a wrong sentence, all since corrected.
 - `.ci/run` has not been timed on 8 cores since `make coverage` began to run
   its builds and runs side by side and `make formal` to run beside the other
   steps, so the half-hour aim is not yet shown to be met. With four slots on a
