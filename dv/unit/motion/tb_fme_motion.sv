@@ -716,7 +716,7 @@ module tb_fme_motion;
     end
   end
 
-  task automatic compare(string what, int got, int want, int ctu = -1);
+  function automatic void compare(string what, int got, int want, int ctu = -1);
     checks++;
     if (got != want) begin
       errors++;
@@ -726,7 +726,7 @@ module tb_fme_motion;
                  (ctu < 0) ? results_seen : ctu, what, got, want);
       end
     end
-  endtask
+  endfunction
 
   task automatic check_result(int ctu, motion_result_t result);
     int cx, cy, w, h;
