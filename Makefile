@@ -204,12 +204,10 @@ mutants:
 
 # synthesis of both shipped builds at full size, RAM macros as Liberty cells, timed at
 # the slow corner against the top-level constraints
-# The temporal classifier's reference-0 view, an array of two entries, stays in flops
-# although it passes 4,096 bits (6,600 bits). The limit is raised to let it through.
 SYN_TOP_SDC      ?= syn/fme_top.sdc
 SYN_MACRO_LIBS   ?= $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib)) \
                     $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeregfile_*.lib))
-SYN_MEM_MAX_BITS ?= 8192
+SYN_MEM_MAX_BITS ?= 4096
 
 # the netlist's timing with the buffer trees of layout built, one worst path a unit and a
 # macro kind

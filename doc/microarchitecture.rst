@@ -1181,7 +1181,8 @@ RAM macros
 ^^^^^^^^^^
 
 An array of more than 4,096 bits is built from the ASAP7 platform's RAM macros.
-Smaller arrays stay as flops. ``fme_ram_sp`` uses the single-port
+Smaller arrays stay as flops, and synthesis refuses an array of more than
+4,096 bits outside the wrappers. ``fme_ram_sp`` uses the single-port
 ``fakeram7`` cells and ``fme_ram_1r1w`` the register-file cells
 (``fakeregfile``, one read and one write port). Each wrapper tiles its array
 by depth and width with the cell of least floor area for its depth and width,

@@ -109,12 +109,12 @@ channel and a stalling notify port, unless the row says otherwise.
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
 | sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 2,025 | 7,647 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,221 | 9,090 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,430 | 4,483 | at most 2,500 / 10,000 | `make -C dv perf` |
-| sustained cycles per CTU, 512x320 pan | 1,990 | 6,838 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,769 | 9,306 | stated, not held | `make test` |
+| worst interval between notify beats of that run | 7,100 | 9,080 | | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,430 | 4,481 | at most 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, 512x320 pan | 1,989 | 6,835 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,756 | 9,300 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,405 | 9,053 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,973 and 1,091 | 25,138 and 1,106 | | `make -C dv perf` |
+| bytes read and written per CTU, full width | 25,970 and 1,091 | 25,139 and 1,106 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
 | staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
@@ -128,15 +128,15 @@ channel and a stalling notify port, unless the row says otherwise.
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
-The rows measured by `make -C dv perf` and `make test` were measured after
-the change of the refinement predictors and the row-start anchor, on a tree
-without the result handoff into the classifier's store and without the macro
-choice by floor. The predictor change gives more CTUs three distinct
-refinement predictors (2.04 instead of 1.93 on average in the full-width run),
-which raised the large build's full-width figure from 1,969 to 2,025 cycles
-per CTU. The reconfiguration rows were measured again after the post-commit
-copy was changed to let edit-bank requests go ahead, with the same figures at
-both builds.
+The rows of `make -C dv perf` and `make test` were measured together by one
+`make -C dv perf` run on the design with the result handoff, the macro choice
+by floor and the refinement predictors, before the job unit began to read
+edit-table rows past QP 51 as zero. The predictor change gives more CTUs three
+distinct refinement predictors (2.04 instead of 1.93 on average in the
+full-width run), which raised the large build's full-width figure from 1,969
+to 2,025 cycles per CTU. The reconfiguration rows were measured again after the
+post-commit copy was changed to let edit-bank requests go ahead, with the same
+figures at both builds.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -154,35 +154,30 @@ slow (WC) and fast (BC) corners of ASAP7:
 | fme_axi_manager | 9,313 | 1,033 um2 | 2,101.7 / 53.7 ps | 2,289.1 / 38.5 ps | 0 | proved |
 | fme_record_writer | 16,641 | 1,996 um2 | 1,059.9 / 59.0 ps | 1,782.7 / 37.4 ps | 0 | proved |
 | fme_spatial | 15,363 | 1,894 um2 | 1,009.3 / 77.7 ps | 1,572.5 / 36.5 ps | 0 | proved |
-| fme_decision | 74,036 | 8,477 um2 | 481.2 / 67.2 ps | 1,531.6 / 34.1 ps | 0 | proved |
-| fme_job, 4 contexts, up to 1920x1080 | 108,415 | 15,031 um2 | 1,148.6 / 92.6 ps | 1,884.8 / 34.4 ps | 0 | proved, an x of the RTL taken as any value |
+| fme_decision | 38,629 | 5,160 um2 | 546.1 / 75.4 ps | 1,549.9 / 26.0 ps | 0 | proved |
+| fme_job, 4 contexts, up to 1920x1080 | 113,883 | 15,991 um2 | 1,158.3 / 78.1 ps | 1,530.6 / 33.7 ps | 0 | proved |
 
-Every net of these units is routed. Only the job unit holds macros (16
-fakeram7_64x25). All figures come from `make pnr`, which took 18.5 minutes for
-the six units with `TOOL_THREADS=4`.
+Every net of these units is routed. The decision unit holds 2 macros
+(fakeregfile_128x64) and the job unit 4 (fakeram7_128x64). All figures come
+from one `make pnr` run over the six units.
 
-The decision unit registers its analysis and temporal inputs right at its
-ports, and its clock tree is about 200 ps long at the slow corner, so each of
-those registers misses hold against the 100 ps minimum input delay until it is
-padded. Its layout therefore runs a second hold repair after the clock tree,
-with a budget of up to 60% of the instance count in buffers (the flow stops at
-20%), in a core sized for 38% utilization. Of its 74,036 cells, 27,480 are
-hold buffers, and its synthesized netlist holds 39,071. The layout SDC takes
-the far register's clock to arrive 60 ps after the edge, from trees of 60 to
-100 ps, which this unit's own tree exceeds, so the padding is on the safe side.
+The decision unit registers its temporal inputs right at its ports, and its
+clock tree is longer at the slow corner than the 100 ps minimum input delay
+allows for, so those registers miss hold until they are padded. Its layout
+therefore runs a second hold repair after the clock tree, with a budget of up
+to 60% of the instance count in buffers (the flow stops at 20%), in a core
+sized for 38% utilization. Its synthesized netlist holds 24,488 cells, and
+the repairs add about 7,000 hold buffers. The layout SDC takes the far
+register's clock to arrive 60 ps after the edge, from trees of 60 to 100 ps,
+which this unit's own tree exceeds, so the padding is on the safe side.
 
 The job unit is laid out at the small build's sizes (`PNR_PARAMS_fme_job`: 4
 contexts, pictures up to 1920x1080), because with the large build's 8 contexts
 it is far past the 40,000-cell limit. Its contexts are copies of one module
 beside a shared fetch, dispatch, slot table and completion queue, so the
-reduced unit holds every kind of logic of the full one. At 72,152 cells after
-synthesis it is still past the limit, and the flow took it whole. Its clock
-tree spans 156 to 303 ps at the slow corner, and the flow's own hold repair
-reached its buffer limit after the clock tree and finished after global
-routing, with 26,412 buffers in all. Fewer contexts were not tried. Its
-equivalence proof lets an x of the RTL stand for any value
-(`PNR_EQ_X_fme_job`), because with the x held free the check ended without an
-answer (see the known issues).
+reduced unit holds every kind of logic of the full one. At 78,964 cells after
+synthesis it is still past the limit, and the flow took it whole, with about
+25,000 hold buffers from the flow's own repair. Fewer contexts were not tried.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
 (1,012,443 cells and its 463 RAM macros) in the event simulator from unknown
@@ -236,7 +231,7 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   lie in the bottom CTU row, where the left CTU's 64x64 vector, the anchor, is
   one pattern period off because most of that CTU matches past the picture
   edge.
-- The 64-sample-wide picture takes 2,769 cycles per CTU at the large build,
+- The 64-sample-wide picture takes 2,756 cycles per CTU at the large build,
   because the refinement waits for window regions at every row start. The
   figure is stated, not held to the full-width target.
 - Write responses of the memory model arrive after 0 to 12 cycles; the
