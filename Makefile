@@ -253,8 +253,8 @@ PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
 LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
-# blocks whose pins set their size: the temporal classifier takes the slot table and the CTU open
-PNR_FLOW_fme_temporal ?= CORE_UTILIZATION=10 PLACE_DENSITY=0.30 IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+# The temporal classifier is left out of PNR_BLOCKS. Since the result handoff cut its
+# pins to 5,593 it takes the common config, with which the router still left shorts.
 # The decision unit registers its wide analysis and temporal inputs right at the ports,
 # and its clock tree is about 200 ps long at the slow corner. Every such register then
 # needs hold buffers, about twice the flow's limit, so a second hold repair with a larger

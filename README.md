@@ -189,17 +189,20 @@ job unit, which reads edit-table rows past QP 51 as zero.
 
 Each line is a missing step, an unmet target or a weakness, with its reason.
 
-- Only four units are laid out (`make pnr`: register file, AXI manager, record
-  writer, spatial analyzer). The temporal classifier missed after two
-  attempts, when its 22,246 pins set its size: with pins on two layers the
-  router left nets unrouted, and with pins on four layers it finished with 571
-  DRC violations. The result handoff has since cut its pins to 5,593, and it
-  has not been laid out again. The decision unit (66,765 cells) routed cleanly
-  at its first attempt but missed hold by 64 ps at WC, and the source fetch's first attempt
-  left nets unrouted. The job unit, direction analyzer, window cache and motion
+- Six units are laid out and pass (`make pnr`: register file, AXI manager,
+  record writer, spatial analyzer, decision unit, and the job unit at reduced
+  size). The source fetch (48 fakeregfile_128x64 macros) missed twice: its
+  first attempt left nets unrouted, and its second (wider macro halo, core at
+  30% utilization) stood at 4,881 router DRC violations, nearly all within
+  1 um of the macros' pins, when it was stopped after 14 iterations. The
+  temporal classifier missed twice as it was before the result handoff (22,246
+  pins: nets unrouted, then 571 DRC violations) and twice since (5,593 pins,
+  30,092 cells: 647 violations with the low-utilization settings of those
+  attempts, then 374 with the common config, each with shorts that stopped
+  parasitic extraction). The direction analyzer, window cache and motion
   search are far past the 40,000-cell limit for a block and have no reduced
-  layout yet, so the full design has no layout and no routed-netlist
-  equivalence proof.
+  layout, so the full design has no layout and no routed-netlist equivalence
+  proof.
 - Synthesis timing is an estimate before layout, with margins of 4.8 ps
   (large) and 8.4 ps (small), so layout may well miss at these paths. The
   large build's worst path runs from the motion search's CTU register into the
