@@ -117,7 +117,9 @@ does not, because the macro choice function of the RAM wrappers
 (``fme_ram_1r1w``, ``fme_ram_sp``) runs only at elaboration, so its lines and
 branch arms are never counted as run. Of the 41 cover points of the test plan,
 27 were hit at every build they name, and the other 14 are listed as known
-gaps there.
+gaps there. The unit rows come from an earlier run, before the
+result handoff and the predictor change of the motion search, whose total
+branch figure was 98.8%.
 
 ==========  =========  ========
 unit        lines %    branch %
@@ -132,7 +134,7 @@ motion      98.8       97.3
 source      100.0      100.0
 window      97.8       98.7
 writer      100.0      100.0
-total       98.1       98.8
+total       98.1       98.9
 ==========  =========  ========
 
 Lines or branches under 90% fail ``make coverage``, and so do a build, run or
