@@ -803,7 +803,12 @@ Refinement
 The predictors are formed in ``fme_motion`` from the coarse best and the
 first two of the left candidate (A1), the above candidate (B0, B1, B2 in that
 order, skipped when equal to A1), the centre block's co-located vector and
-zero. They are clamped to the range and counted without duplicates. The refinement
+zero. They are clamped to the range and counted without duplicates. The left
+and above selection of both references is registered in ``listed_x_q`` and
+``listed_y_q`` from the snapshot, the CTU head and the co-located centre,
+which do not change between the co-located step and the end of the CTU, and
+the coarse best is clamped as it is stored. A load therefore only compares the
+coarse best with the two listed vectors. The refinement
 walks steps in the order group, band, predictor. A band is 16 source rows. In
 the large build the four engines take the four 16-column stripes of a band at
 once, and in the small build the single engine takes one stripe (group) per
@@ -823,7 +828,12 @@ their partial sums are kept per offset in ``u_partial``. An offset entry is
 read back no sooner than 49 cycles after it is written, so the RAM needs no
 forwarding. Every partition has a tracker that keeps the least ``{SAD,
 rank}`` and its vector. A partition is valid when its top-left block is
-inside the picture. A job starts from trackers that hold the all-ones key.
+inside the picture. The key comparison and the tracker write are one cycle
+apart: a win is registered in ``wins_w`` together with the candidate's sums,
+key and vector, and ``tracker_q`` is written in the next cycle. The
+comparison and the handoff read the tracker with that pending write and any
+pending clear applied, so both see the same values, in the same cycles, as a
+tracker written in the cycle of its comparison. A job starts from trackers that hold the all-ones key.
 A start clears every tracker while no result handoff reads them. When the job
 starts with the handoff of the job before (the second reference of a CTU), the
 handoff clears each tracker in the cycle it reads it instead, so a tracker
@@ -886,6 +896,8 @@ storage                                kind              size                   
 ``patch_q``                            flops             2 x 22 x 70 (22) x 10  refinement patches
 ``source_q``                           flops             2 x 16 x 64 (16) x 10  source bands
 ``tracker_q``                          flops             169 x 85               best key and vector per partition
+``wins_w``, ``clear_w``                flops             2 x 169                pending tracker writes and clears
+other ``_w`` registers                 flops             1009                   sums, key and vector of the win
 ``me_tc_write``                        flops             440                    store word being handed off
 ``line_q``, ``upper_half_q``           flops             2 x 357, 2 x 43        write-back vectors, upper halves
 ``token_q``, ``tile_q``, ``colmv0_q``  flops             2601, 2560, 1344       token, tile, reference-0 field

@@ -105,6 +105,9 @@ module fme_motion
   mv_t [REF_COUNT-1:0] centre_q;
   mv_component_t [REF_COUNT-1:0] coarse_x_q;
   mv_component_t [REF_COUNT-1:0] coarse_y_q;
+  mv_component_t [REF_COUNT-1:0][1:0] listed_x_q;
+  mv_component_t [REF_COUNT-1:0][1:0] listed_y_q;
+  logic [REF_COUNT-1:0] listed_differ_q;
   logic opened_q;
   logic open_fire;
   handoff_state_e handoff_q;
@@ -178,8 +181,12 @@ module fme_motion
   logic [2:0] centre_index_y;
   logic [7:0] block_columns;
   logic [7:0] block_rows;
-  mv_component_t [1:0] listed_x;
-  mv_component_t [1:0] listed_y;
+  mv_component_t [REF_COUNT-1:0][1:0] listed_x;
+  mv_component_t [REF_COUNT-1:0][1:0] listed_y;
+  mv_component_t limit_x;
+  mv_component_t limit_y;
+  mv_component_t coarse_candidate_x;
+  mv_component_t coarse_candidate_y;
   mv_component_t [2:0] predictor_x;
   mv_component_t [2:0] predictor_y;
   logic [1:0] predictor_count;
@@ -359,11 +366,26 @@ module fme_motion
     end
   end
 
-  // coarse results
+  // vector limits of the slot
+  function automatic mv_component_t clamp_vector(mv_component_t vector, mv_component_t limit);
+    if (vector > limit) begin
+      return limit;
+    end else if (vector < -limit) begin
+      return -limit;
+    end
+    return vector;
+  endfunction
+
+  // coarse results, kept as clamped quarter-sample predictors
+  assign limit_x = mv_component_t'({1'b0, ctu_q.limit_x});
+  assign limit_y = mv_component_t'({1'b0, ctu_q.limit_y});
+  assign coarse_candidate_x = clamp_vector(coarse_best_x <<< 2, limit_x);
+  assign coarse_candidate_y = clamp_vector(coarse_best_y <<< 2, limit_y);
+
   always_ff @(posedge clk) begin
     if (coarse_done) begin
-      coarse_x_q[coarse_done_ref] <= coarse_best_x;
-      coarse_y_q[coarse_done_ref] <= coarse_best_y;
+      coarse_x_q[coarse_done_ref] <= coarse_candidate_x;
+      coarse_y_q[coarse_done_ref] <= coarse_candidate_y;
     end
   end
 
@@ -440,6 +462,9 @@ module fme_motion
     end
   end
 
+  // Left and above candidates are taken a cycle ahead of any load from the snapshot,
+  // the CTU context and the co-located centre, which hold still from the co-located step
+  // to the end of the CTU. A load needs a finished coarse search, so it comes later.
   always_comb begin
     logic [2:0] left_index;
     logic [2:0] above_index;
@@ -449,67 +474,67 @@ module fme_motion
     left_index = 3'((ctu_q.tag.height_in - IN_CTU_W'(1)) >> 3);
     above_index = 3'((ctu_q.tag.width_in - IN_CTU_W'(1)) >> 3);
 
-    // left candidate A1, above candidate B0, B1, B2
-    left_candidate = snapshot.left[refine_load_ref][left_index];
-    above_candidate = '0;
-    if (snapshot.above_right[refine_load_ref].valid &&
-        (ctu_q.tag.width_in == IN_CTU_W'(CTU_SIZE))) begin
-      above_candidate = snapshot.above_right[refine_load_ref];
-    end else if (snapshot.above[refine_load_ref][above_index].valid) begin
-      above_candidate = snapshot.above[refine_load_ref][above_index];
-    end else if (snapshot.above_left[refine_load_ref].valid) begin
-      above_candidate = snapshot.above_left[refine_load_ref];
-    end
-    above_differs = (above_candidate.mvx != left_candidate.mvx) ||
-        (above_candidate.mvy != left_candidate.mvy);
-
-    // first two of left, above, co-located, zero
-    if (left_candidate.valid) begin
-      listed_x[0] = left_candidate.mvx;
-      listed_y[0] = left_candidate.mvy;
-      if (above_candidate.valid && above_differs) begin
-        listed_x[1] = above_candidate.mvx;
-        listed_y[1] = above_candidate.mvy;
-      end else begin
-        listed_x[1] = centre_q[refine_load_ref].mvx;
-        listed_y[1] = centre_q[refine_load_ref].mvy;
+    for (int r = 0; r < REF_COUNT; r++) begin
+      // left candidate A1, above candidate B0, B1, B2
+      left_candidate = snapshot.left[r][left_index];
+      above_candidate = '0;
+      if (snapshot.above_right[r].valid && (ctu_q.tag.width_in == IN_CTU_W'(CTU_SIZE))) begin
+        above_candidate = snapshot.above_right[r];
+      end else if (snapshot.above[r][above_index].valid) begin
+        above_candidate = snapshot.above[r][above_index];
+      end else if (snapshot.above_left[r].valid) begin
+        above_candidate = snapshot.above_left[r];
       end
-    end else if (above_candidate.valid) begin
-      listed_x[0] = above_candidate.mvx;
-      listed_y[0] = above_candidate.mvy;
-      listed_x[1] = centre_q[refine_load_ref].mvx;
-      listed_y[1] = centre_q[refine_load_ref].mvy;
-    end else begin
-      listed_x[0] = centre_q[refine_load_ref].mvx;
-      listed_y[0] = centre_q[refine_load_ref].mvy;
-      listed_x[1] = '0;
-      listed_y[1] = '0;
+      above_differs = (above_candidate.mvx != left_candidate.mvx) ||
+          (above_candidate.mvy != left_candidate.mvy);
+
+      // first two of left, above, co-located, zero
+      if (left_candidate.valid) begin
+        listed_x[r][0] = left_candidate.mvx;
+        listed_y[r][0] = left_candidate.mvy;
+        if (above_candidate.valid && above_differs) begin
+          listed_x[r][1] = above_candidate.mvx;
+          listed_y[r][1] = above_candidate.mvy;
+        end else begin
+          listed_x[r][1] = centre_q[r].mvx;
+          listed_y[r][1] = centre_q[r].mvy;
+        end
+      end else if (above_candidate.valid) begin
+        listed_x[r][0] = above_candidate.mvx;
+        listed_y[r][0] = above_candidate.mvy;
+        listed_x[r][1] = centre_q[r].mvx;
+        listed_y[r][1] = centre_q[r].mvy;
+      end else begin
+        listed_x[r][0] = centre_q[r].mvx;
+        listed_y[r][0] = centre_q[r].mvy;
+        listed_x[r][1] = '0;
+        listed_y[r][1] = '0;
+      end
+
+      for (int p = 0; p < 2; p++) begin
+        listed_x[r][p] = clamp_vector(listed_x[r][p], limit_x);
+        listed_y[r][p] = clamp_vector(listed_y[r][p], limit_y);
+      end
     end
   end
 
-  always_comb begin
-    mv_component_t limit_x;
-    mv_component_t limit_y;
-    limit_x = mv_component_t'({1'b0, ctu_q.limit_x});
-    limit_y = mv_component_t'({1'b0, ctu_q.limit_y});
-    candidate_x[0] = {coarse_x_q[refine_load_ref][MV_W-3:0], 2'b00};
-    candidate_y[0] = {coarse_y_q[refine_load_ref][MV_W-3:0], 2'b00};
-    candidate_x[1] = listed_x[0];
-    candidate_y[1] = listed_y[0];
-    candidate_x[2] = listed_x[1];
-    candidate_y[2] = listed_y[1];
-    for (int p = 0; p < 3; p++) begin
-      if (candidate_x[p] > limit_x) begin
-        candidate_x[p] = limit_x;
-      end else if (candidate_x[p] < -limit_x) begin
-        candidate_x[p] = -limit_x;
-      end
-      if (candidate_y[p] > limit_y) begin
-        candidate_y[p] = limit_y;
-      end else if (candidate_y[p] < -limit_y) begin
-        candidate_y[p] = -limit_y;
-      end
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < REF_COUNT; r++) begin
+      listed_x_q[r] <= listed_x[r];
+      listed_y_q[r] <= listed_y[r];
+      listed_differ_q[r] <= (listed_x[r][1] != listed_x[r][0]) ||
+          (listed_y[r][1] != listed_y[r][0]);
     end
+  end
+
+  // predictor list of the loading reference, duplicates dropped
+  always_comb begin
+    candidate_x[0] = coarse_x_q[refine_load_ref];
+    candidate_y[0] = coarse_y_q[refine_load_ref];
+    candidate_x[1] = listed_x_q[refine_load_ref][0];
+    candidate_y[1] = listed_y_q[refine_load_ref][0];
+    candidate_x[2] = listed_x_q[refine_load_ref][1];
+    candidate_y[2] = listed_y_q[refine_load_ref][1];
     predictor_x = candidate_x;
     predictor_y = candidate_y;
     predictor_count = 2'd1;
@@ -520,7 +545,7 @@ module fme_motion
       predictor_y[1] = candidate_y[2];
     end
     if (((candidate_x[2] != candidate_x[0]) || (candidate_y[2] != candidate_y[0])) &&
-        ((candidate_x[2] != candidate_x[1]) || (candidate_y[2] != candidate_y[1]))) begin
+        listed_differ_q[refine_load_ref]) begin
       predictor_count = predictor_count + 2'd1;
     end
   end

@@ -99,7 +99,21 @@ module fme_motion_partition
   sad_t          [     TYPES-1:0]                              node64_sad_c;
   logic          [PART_COUNT-1:0]                              candidate_valid;
   sad_t          [PART_COUNT-1:0]                              candidate_sad;
+  logic          [PART_COUNT-1:0]                              candidate_wins;
+
+  // write stage
+  logic          [PART_COUNT-1:0]                              wins_w;
+  logic          [PART_COUNT-1:0]                              clear_w;
+  mv_component_t                                               vector_x_w;
+  mv_component_t                                               vector_y_w;
+  logic          [     KEY_W-1:0]                              rank_w;
+  logic          [           3:0][      3:0][ BLOCK_SAD_W-1:0] block_sad_w;
+  logic          [   STRIPES-1:0][TYPES-1:0][STRIPE_SAD_W-1:0] node16_sad_w;
+  sad_t          [           1:0][TYPES-1:0]                   node32_sad_w;
+  sad_t          [     TYPES-1:0]                              node64_sad_w;
+  sad_t          [PART_COUNT-1:0]                              winner_sad;
   tracker_t      [PART_COUNT-1:0]                              tracker_q;
+  tracker_t      [PART_COUNT-1:0]                              tracker;
   logic          [PART_COUNT-1:0]                              part_inside;
 
   // block masks and stripe sums
@@ -300,27 +314,54 @@ module fme_motion_partition
     end
   end
 
+  function automatic sad_t [PART_COUNT-1:0] partition_sads(
+      input logic [3:0][3:0][BLOCK_SAD_W-1:0] blocks,
+      input logic [STRIPES-1:0][TYPES-1:0][STRIPE_SAD_W-1:0] sums16,
+      input sad_t [1:0][TYPES-1:0] sums32, input sad_t [TYPES-1:0] sums64);
+    sad_t [PART_COUNT-1:0] sads;
+    for (int t = 0; t < TYPES; t++) begin
+      sads[PART_BASE_64+t] = sums64[t];
+    end
+    for (int z = 0; z < 4; z++) begin
+      for (int t = 0; t < TYPES; t++) begin
+        sads[PART_BASE_32+5*z+t] = sums32[z%2][t];
+      end
+    end
+    for (int z = 0; z < 16; z++) begin
+      for (int t = 0; t < TYPES; t++) begin
+        sads[PART_BASE_16+5*z+t] = sad_t'(sums16[(z%2)+2*((z/4)%2)][t]);
+      end
+    end
+    for (int z = 0; z < 64; z++) begin
+      int bx;
+      int by;
+      bx = (z % 2) + 2 * ((z / 4) % 2) + 4 * ((z / 16) % 2);
+      by = ((z / 2) % 2) + 2 * ((z / 8) % 2) + 4 * (z / 32);
+      sads[PART_BASE_8+z] = sad_t'(blocks[bx/2][(by%2)*2+bx%2]);
+    end
+    return sads;
+  endfunction
+
   // candidate of every partition
+  assign candidate_sad = partition_sads(block_sad_c, node16_sad_c, node32_sad_c, node64_sad_c);
+
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
       candidate_valid[PART_BASE_64+t] = valid_c && node64_valid_c[t];
-      candidate_sad[PART_BASE_64+t]   = node64_sad_c[t];
     end
     for (int z = 0; z < 4; z++) begin
       for (int t = 0; t < TYPES; t++) begin
         candidate_valid[PART_BASE_32+5*z+t] = valid_c && node32_valid_c[z%2][t] &&
             (int'(band_c[1]) == z / 2);
-        candidate_sad[PART_BASE_32+5*z+t] = node32_sad_c[z%2][t];
       end
     end
     for (int z = 0; z < 16; z++) begin
-      int nx;
+      logic [1:0] nx;
       int ny;
-      nx = (z % 2) + 2 * ((z / 4) % 2);
+      nx = 2'((z % 2) + 2 * ((z / 4) % 2));
       ny = ((z / 2) % 2) + 2 * (z / 8);
       for (int t = 0; t < TYPES; t++) begin
         candidate_valid[PART_BASE_16+5*z+t] = valid_c && stripes_c[nx] && (int'(band_c) == ny);
-        candidate_sad[PART_BASE_16+5*z+t]   = sad_t'(node16_sad_c[nx][t]);
       end
     end
     for (int z = 0; z < 64; z++) begin
@@ -329,27 +370,55 @@ module fme_motion_partition
       bx = (z % 2) + 2 * ((z / 4) % 2) + 4 * ((z / 16) % 2);
       by = ((z / 2) % 2) + 2 * ((z / 8) % 2) + 4 * (z / 32);
       candidate_valid[PART_BASE_8+z] = valid_c && stripes_c[bx/2] && (int'(band_c) == by / 2);
-      candidate_sad[PART_BASE_8+z] = sad_t'(block_sad_c[bx/2][(by%2)*2+bx%2]);
     end
   end
 
   // least key per partition
+  // The compare and the tracker write are a cycle apart, to keep the key compare off the
+  // wide tracker enables. The tracker as seen by the compare and the readers therefore
+  // has the pending write and clear folded in, so both see exactly the unsplit timing.
   // A tracker is cleared at the start of a job, or, while the last job's results are still
   // being handed off, in the cycle its own result is read.
-  for (genvar p = 0; p < PART_COUNT; p++) begin : g_tracker
-    always_ff @(posedge clk) begin
-      if (refine_partition_clear || refine_partition_clear_part[p]) begin
-        tracker_q[p] <= '{sad: '1, rank: '1, mvx: '0, mvy: '0};
-      end else if (candidate_valid[p] &&
-          ({candidate_sad[p], rank_c} < {tracker_q[p].sad, tracker_q[p].rank})) begin
-        tracker_q[p] <= '{
-            sad: candidate_sad[p],
-            rank: rank_c,
-            mvx: vector_x_c,
-            mvy: vector_y_c
-        };
+  assign winner_sad = partition_sads(block_sad_w, node16_sad_w, node32_sad_w, node64_sad_w);
+
+  always_comb begin
+    for (int p = 0; p < PART_COUNT; p++) begin
+      if (clear_w[p]) begin
+        tracker[p] = '{sad: '1, rank: '1, mvx: '0, mvy: '0};
+      end else if (wins_w[p]) begin
+        tracker[p] = '{sad: winner_sad[p], rank: rank_w, mvx: vector_x_w, mvy: vector_y_w};
+      end else begin
+        tracker[p] = tracker_q[p];
       end
+      candidate_wins[p] = candidate_valid[p] &&
+          ({candidate_sad[p], rank_c} < {tracker[p].sad, tracker[p].rank});
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wins_w  <= '0;
+      clear_w <= '0;
+    end else begin
+      wins_w  <= candidate_wins;
+      clear_w <= {PART_COUNT{refine_partition_clear}} | refine_partition_clear_part;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_c) begin
+      vector_x_w   <= vector_x_c;
+      vector_y_w   <= vector_y_c;
+      rank_w       <= rank_c;
+      block_sad_w  <= block_sad_c;
+      node16_sad_w <= node16_sad_c;
+      node32_sad_w <= node32_sad_c;
+      node64_sad_w <= node64_sad_c;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tracker_q <= tracker;
   end
 
   // a partition is valid when its top-left block is inside
@@ -385,9 +454,9 @@ module fme_motion_partition
   always_comb begin
     for (int p = 0; p < PART_COUNT; p++) begin
       partition_refine_part[p].valid = part_inside[p];
-      partition_refine_part[p].mvx   = part_inside[p] ? tracker_q[p].mvx : '0;
-      partition_refine_part[p].mvy   = part_inside[p] ? tracker_q[p].mvy : '0;
-      partition_refine_part[p].sad   = part_inside[p] ? tracker_q[p].sad : '0;
+      partition_refine_part[p].mvx   = part_inside[p] ? tracker[p].mvx : '0;
+      partition_refine_part[p].mvy   = part_inside[p] ? tracker[p].mvy : '0;
+      partition_refine_part[p].sad   = part_inside[p] ? tracker[p].sad : '0;
     end
   end
 
