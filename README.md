@@ -121,10 +121,10 @@ channel and a stalling notify port, unless the row says otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,012,443 cells, 1,016,176 um2, 225,839 flops | 682,196 cells, 476,515 um2, 157,457 flops | | `make synth` |
+| cells, area, flops | 1,020,179 cells, 1,017,145 um2, 227,445 flops | 688,140 cells, 477,126 um2, 159,063 flops | | `make synth` |
 | RAM macros, macro bits | 463 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,775,360 bits | 1,131 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,044,416 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +4.8 ps | +8.4 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +564.9 ps (motion search) | +581.0 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +101.9 ps | +95.2 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +603.5 ps (analysis unit) | +558.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.1% of lines, 98.9% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
@@ -182,8 +182,10 @@ synthesis it is still past the limit, and the flow took it whole, with about
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
 (1,012,443 cells and its 463 RAM macros) in the event simulator from unknown
 register values: every record matched the model, and every control output was
-known from reset on. That netlist was synthesized before the last change of the
-job unit, which reads edit-table rows past QP 51 as zero.
+known from reset on. That netlist was synthesized before the last two changes
+(the job unit reading edit-table rows past QP 51 as zero, and the motion
+search's predictor selection and tracker write taken a cycle earlier) and was
+not repeated on the present one (1,020,179 cells).
 
 ## Known issues
 
@@ -203,17 +205,19 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   search are far past the 40,000-cell limit for a block and have no reduced
   layout, so the full design has no layout and no routed-netlist equivalence
   proof.
-- Synthesis timing is an estimate before layout, with margins of 4.8 ps
-  (large) and 8.4 ps (small), so layout may well miss at these paths. The
-  large build's worst path runs from the motion search's CTU register into the
-  refinement's predictor register (the left and above candidate selection),
-  and the small build's from a partition vector into the refinement trackers.
-  Neither has been pipelined. The worst path of each unit is also timed on the
-  synthesized netlist once the buffer trees that synthesis leaves to layout are
-  built, but without wires or a clock tree, so its margins (565 ps and 581 ps)
-  are far wider than the estimate's. `make synth` fails on a negative slack in
-  either. The netlist as written, whose heavy nets have no buffers, misses by
-  up to 25 ns and is not what layout times.
+- Synthesis timing is an estimate before layout, with margins of 102 ps
+  (large, in the coarse search's lane-key reduction) and 95 ps (small, from
+  the refinement's load step into the window's row address). The worst path
+  of each unit is also timed on the synthesized netlist once the buffer trees
+  that synthesis leaves to layout are built, but without wires or a clock
+  tree, so its margins (604 ps and 558 ps) are far wider than the estimate's.
+  `make synth` fails on a negative slack in either. The netlist as written,
+  whose heavy nets have no buffers, misses by up to 16 ns and is not what
+  layout times.
+- The motion unit testbench's `random_range_3` case (88x104, range 108x60,
+  two references) has one CTU of 2,407 engine cycles at the large build, one
+  over the full-range budget of 2,406, which the testbench holds as a mean
+  over the `full_range` case only.
 - The macros' Liberty files exist at the typical corner only, so the macros
   are timed there while the cells use the slow corner. Every fakeram7 and
   fakeregfile cell gives the same 218 ps read access and 50 ps setup whatever
