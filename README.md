@@ -131,7 +131,9 @@ channel and a stalling notify port, unless the row says otherwise.
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run on the design with the result handoff, the macro choice
 by floor and the refinement predictors, before the job unit began to read
-edit-table rows past QP 51 as zero. The predictor change gives more CTUs three
+edit-table rows past QP 51 as zero and before the motion search's predictor
+selection and tracker write were registered a cycle earlier. The motion unit
+testbench gives the same cycles for every CTU before and after that change. The predictor change gives more CTUs three
 distinct refinement predictors (2.04 instead of 1.93 on average in the
 full-width run), which raised the large build's full-width figure from 1,969
 to 2,025 cycles per CTU. The reconfiguration rows were measured again after the
