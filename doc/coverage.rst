@@ -118,8 +118,8 @@ does not, because the macro choice function of the RAM wrappers
 branch arms are never counted as run. Of the 41 cover points of the test plan,
 27 were hit at every build they name, and the other 14 are listed as known
 gaps there. The unit rows come from an earlier run, before the
-result handoff and the predictor change of the motion search, whose total
-branch figure was 98.8%.
+result handoff and the predictor change of the motion search, with the same
+totals.
 
 ==========  =========  ========
 unit        lines %    branch %
@@ -134,7 +134,7 @@ motion      98.8       97.3
 source      100.0      100.0
 window      97.8       98.7
 writer      100.0      100.0
-total       98.1       98.9
+total       98.1       98.8
 ==========  =========  ========
 
 Lines or branches under 90% fail ``make coverage``, and so do a build, run or

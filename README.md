@@ -125,7 +125,7 @@ channel and a stalling notify port, unless the row says otherwise.
 | RAM macros, macro bits | 463 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,775,360 bits | 1,131 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,044,416 bits | | `make synth` |
 | worst setup slack at the slow corner, layout estimated | +101.9 ps | +95.2 ps | at least 0 at 3,125 ps | `make synth` |
 | worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +603.5 ps (analysis unit) | +558.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
-| line and branch coverage of rtl/ | 98.1% of lines, 98.9% of branches | | at least 90% | `make coverage` |
+| line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 387 s | | | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
