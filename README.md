@@ -126,7 +126,8 @@ channel and a stalling notify port, unless the row says otherwise.
 | worst setup slack at the slow corner, layout estimated | +101.9 ps | +95.2 ps | at least 0 at 3,125 ps | `make synth` |
 | worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +603.5 ps (analysis unit) | +558.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores | 387 s | | | `.ci/run` |
+| `make test` time on 8 cores | 354 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME | 1,297 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run on the design with the result handoff, the macro choice
@@ -303,11 +304,6 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
-- `.ci/run` has not been timed on 8 cores since `make coverage` began to run
-  its builds and runs side by side and `make formal` to run beside the other
-  steps, so the half-hour aim is not yet shown to be met. With four slots on a
-  machine shared with other jobs, `make coverage` took 19 minutes (2,640 CPU
-  seconds), where its steps one after another add up to 35 minutes.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
 - The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
