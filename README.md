@@ -86,9 +86,9 @@ include/fme_regs.h.
 | `make synth-unit TOP=... UNIT_FILES=...` | synthesis and timing of one unit |
 
 `.ci/run` installs what the tests need and runs `make lint elab test coverage
-mutants` one after another, with `make formal` alongside. `make -C dv perf`, `make synth`, `make pnr` and `make gate`
-are release steps outside CI. The tools behind each step, and their versions,
-are listed in tools/README.rst.
+mutants` one after another, with `make formal` alongside. `make -C dv perf`,
+`make synth`, `make pnr` and `make gate` are release steps outside CI. The
+tools behind each step, and their versions, are listed in tools/README.rst.
 
 The top-level testbench (dv/tb) runs cases defined in dv/tests/cases, or
 drawn from a seed by dv/model/gen_random.py. For each case the generator
