@@ -284,7 +284,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   waived with its reason in the table. Row 5's line, the write
   enable of the single-port wrapper's flop array, is not elaborated in either
   build, because every single-port RAM now maps onto macros, so only the RAM
-  wrappers' unit testbench reaches it.
+  wrappers' unit testbench reaches it. Rows 11 and 13 left the table when
+  their lines went with the motion search's result register, and rows 34
+  and 35 were drawn by the script in their place.
 - The review of the closure changes (Design review, section Closure changes,
   rows 16 to 19) was checked with directed register unit tests. Only the fault
   of row 17 was in the RTL, and it is fixed, so the table copy now holds back
