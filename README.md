@@ -183,12 +183,9 @@ synthesis it is still past the limit, and the flow took it whole, with about
 25,000 hold buffers from the flow's own repair. Fewer contexts were not tried.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-(1,012,443 cells and its 463 RAM macros) in the event simulator from unknown
+(1,020,179 cells and its 463 RAM macros) in the event simulator from unknown
 register values: every record matched the model, and every control output was
-known from reset on. That netlist was synthesized before the last two changes
-(the job unit reading edit-table rows past QP 51 as zero, and the motion
-search's predictor selection and tracker write taken a cycle earlier) and was
-not repeated on the present one (1,020,179 cells).
+known from reset on.
 
 ## Known issues
 
