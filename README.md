@@ -157,12 +157,17 @@ slow (WC) and fast (BC) corners of ASAP7:
 | fme_axi_manager | 9,313 | 1,033 um2 | 2,101.7 / 53.7 ps | 2,289.1 / 38.5 ps | 0 | proved |
 | fme_record_writer | 16,641 | 1,996 um2 | 1,059.9 / 59.0 ps | 1,782.7 / 37.4 ps | 0 | proved |
 | fme_spatial | 15,363 | 1,894 um2 | 1,009.3 / 77.7 ps | 1,572.5 / 36.5 ps | 0 | proved |
+| fme_direction | 131,193 | 17,788 um2 | 517.2 / 77.3 ps | 1,343.6 / 29.3 ps | 0 | proved |
 | fme_decision | 38,629 | 5,160 um2 | 546.1 / 75.4 ps | 1,549.9 / 26.0 ps | 0 | proved |
 | fme_job, 4 contexts, up to 1920x1080 | 113,883 | 15,991 um2 | 1,158.3 / 78.1 ps | 1,530.6 / 33.7 ps | 0 | proved |
 
-Every net of these units is routed. The decision unit holds 2 macros
-(fakeregfile_128x64) and the job unit 4 (fakeram7_128x64). All figures come
-from one `make pnr` run over the six units.
+Every net of these units is routed. The direction analyzer holds 14 macros
+(fakeregfile_32x46), the decision unit 2 (fakeregfile_128x64) and the job unit
+4 (fakeram7_128x64). The direction analyzer's figures come from its own
+`make pnr` run (`PNR_BLOCKS=fme_direction`), the others from one run over the
+six units before it joined them. The direction analyzer is laid out whole
+(85,788 cells after synthesis, past the 40,000-cell limit), because it has no
+parameter that shrinks it and the flow took it at its first attempt.
 
 The decision unit registers its temporal inputs right at its ports, and its
 clock tree is longer at the slow corner than the 100 ps minimum input delay
@@ -191,9 +196,9 @@ known from reset on.
 
 Each line is a missing step, an unmet target or a weakness, with its reason.
 
-- Six units are laid out and pass (`make pnr`: register file, AXI manager,
-  record writer, spatial analyzer, decision unit, and the job unit at reduced
-  size). The source fetch (48 fakeregfile_128x64 macros) missed twice: its
+- Seven units are laid out and pass (`make pnr`: register file, AXI manager,
+  record writer, spatial analyzer, direction analyzer, decision unit, and the
+  job unit at reduced size). The source fetch (48 fakeregfile_128x64 macros) missed twice: its
   first attempt left nets unrouted, and its second (wider macro halo, core at
   30% utilization) stood at 4,881 router DRC violations, nearly all within
   1 um of the macros' pins, when it was stopped after 14 iterations. The
@@ -201,10 +206,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   pins: nets unrouted, then 571 DRC violations) and twice since (5,593 pins,
   30,092 cells: 647 violations with the low-utilization settings of those
   attempts, then 374 with the common config, each with shorts that stopped
-  parasitic extraction). The direction analyzer, window cache and motion
-  search are far past the 40,000-cell limit for a block and have no reduced
-  layout, so the full design has no layout and no routed-netlist equivalence
-  proof.
+  parasitic extraction). The window cache and the motion search are far
+  past the 40,000-cell limit for a block and have no reduced layout, so the
+  full design has no layout and no routed-netlist equivalence proof.
 - Synthesis timing is an estimate before layout, with margins of 102 ps
   (large, in the coarse search's lane-key reduction) and 95 ps (small, from
   the refinement's load step into the window's row address). The worst path
