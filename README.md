@@ -206,9 +206,14 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   pins: nets unrouted, then 571 DRC violations) and twice since (5,593 pins,
   30,092 cells: 647 violations with the low-utilization settings of those
   attempts, then 374 with the common config, each with shorts that stopped
-  parasitic extraction). The window cache and the motion search are far
-  past the 40,000-cell limit for a block and have no reduced layout, so the
-  full design has no layout and no routed-netlist equivalence proof.
+  parasitic extraction). The window cache (116,575 cells after synthesis,
+  366 macros) was laid out whole once (`make pnr PNR_BLOCKS=fme_window`): every
+  net routed with no DRC violation, but it missed hold by 903.6 ps at WC and
+  527.5 ps at BC and setup by 43.3 ps at WC, after the flow's hold repair had
+  inserted 14,688 buffers and reported that it could not repair every hold
+  check. It has had no second attempt. The motion search (about 520,000 cells)
+  has had no layout attempt. So the full design has no layout and no
+  routed-netlist equivalence proof.
 - Synthesis timing is an estimate before layout, with margins of 102 ps
   (large, in the coarse search's lane-key reduction) and 95 ps (small, from
   the refinement's load step into the window's row address). The worst path
