@@ -718,6 +718,31 @@ def descriptor_malformed(op):
 # the picture's, which the completion gives as a negative count.
 FAILED_RUNS = ("ABORTED", "READ_ERROR", "WRITE_ERROR", "DEPENDENCY")
 
+# Reads a picture makes, each named as a case injects an error response on it.
+WINDOW_READS = ("ref0_full", "ref1_full", "ref0_dec", "ref1_dec", "colmv")
+
+
+def injected_outcome(op, ref_use, colmv_use, count):
+    """Status and CTUs done of a picture that ran with an injected error response.
+
+    A window or field error can land after the last CTU has started, so the CTUs done are
+    only bounded by the count, given as -(count + 1). A write error is placed on every write
+    of the last CTU, so exactly the CTUs before it have their records in memory.
+    """
+    read = op.get("read_fault")
+    if read is not None:
+        if read not in WINDOW_READS:
+            raise ValueError(f"unknown read fault {read}")
+        made = colmv_use if read == "colmv" else ref_use[int(read[3])]
+        if made:
+            return "READ_ERROR", -(count + 1)
+    write = op.get("write_fault_ctu")
+    if write is not None:
+        if write != count - 1:
+            raise ValueError("a write fault is defined on the last CTU of a picture only")
+        return "WRITE_ERROR", write
+    return None
+
 
 def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, contexts=None):
     if contexts is None:
@@ -758,6 +783,9 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
                 epoch = op["epoch"]
             if op.get("bound_epoch") is not None:
                 epoch = op["bound_epoch"]
+            if op.get("descriptor_fault"):
+                completions.append((op["ctx"], op["poc"], STATUS["DESC_READ"], 0))
+                continue
             if descriptor_malformed(op):
                 completions.append((op["ctx"], op["poc"], STATUS["DESC_ERROR"], 0))
                 continue
@@ -811,7 +839,11 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
                 notify.append((op["ctx"], op["poc"], ctu.index))
             outputs[dec_base] = picture.dec_plane
             outputs[("field", field_base)] = [c.field for c in picture.results]
-            if op.get("expect") in FAILED_RUNS:
+            injected = injected_outcome(op, ref_use, colmv_use, geometry.count)
+            if injected is not None:
+                completions.append((op["ctx"], op["poc"], STATUS[injected[0]], injected[1]))
+                ctx.last_failed = True
+            elif op.get("expect") in FAILED_RUNS:
                 completions.append((op["ctx"], op["poc"], STATUS[op["expect"]], -geometry.count))
                 ctx.last_failed = True
             else:

@@ -305,6 +305,34 @@ def test_commit_skips_active_epoch():
     assert staged[-1] == 3 and ctx.next_epoch == 4
 
 
+def test_injected_outcomes():
+    # a window or field error counts only where the picture makes that read
+    assert model.injected_outcome({"read_fault": "ref1_full"}, [1, 0], True, 6) is None
+    assert model.injected_outcome({"read_fault": "ref1_dec"}, [1, 1], False, 6) == ("READ_ERROR", -7)
+    assert model.injected_outcome({"read_fault": "colmv"}, [1, 1], False, 6) is None
+    assert model.injected_outcome({"read_fault": "colmv"}, [0, 0], True, 6) == ("READ_ERROR", -7)
+    assert model.injected_outcome({"write_fault_ctu": 5}, [0, 0], False, 6) == ("WRITE_ERROR", 5)
+    for op in ({"write_fault_ctu": 4}, {"read_fault": "source"}):
+        try:
+            model.injected_outcome(op, [0, 0], False, 6)
+        except ValueError:
+            continue
+        raise AssertionError(f"{op} was accepted")
+
+
+def test_descriptor_read_error_never_runs():
+    cfg = {"width": 64, "height": 64, "range_x": 16, "range_y": 8, "refs": 1, "thr_h": 4, "thr_v": 1}
+    submit = {"op": "submit", "ctx": 0, "poc": 3, "qp": 60, "flags": 0, "src": 1, "ref": [0, 0],
+              "ref_dec": [0, 0], "colmv": 0, "out": 512, "descriptor_fault": True}
+    contexts = {}
+    pictures, beats, notify, completions = model.run_jobs(
+        [{"op": "cfg", "ctx": 0, "cfg": cfg}, {"op": "commit", "ctx": 0}, submit], {}, contexts=contexts)
+    # the read error wins over the malformed QP, since the descriptor never arrived
+    assert completions == [(0, 3, model.STATUS["DESC_READ"], 0)]
+    assert not pictures and not beats and not notify
+    assert contexts[0].active is None and contexts[0].staged["epoch"] == 0
+
+
 if __name__ == "__main__":
     failed = 0
     names = [name for name in dir() if name.startswith("test_")]
