@@ -20,10 +20,14 @@ LONG_CASES        ?= pan_hd
 CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_skip address_4g geometry_change \
                      multi_context retune_queued read_error_dependent abort_queued doorbell_timing \
                      tall_1080 ref1_only unused_ref1 diagonal_ties crafted_colmv many_pictures \
-                     coarse_range_y36 coarse_bottom_row coarse_narrow_x dependency_chain
+                     coarse_range_y36 coarse_bottom_row coarse_narrow_x dependency_chain \
+                     descriptor_read_error window_read_errors write_error_last commit_rejected register_port \
+                     all_contexts_busy
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
+STALL_CASE        ?= quick_testsrc
+NOTIFY_STALL      ?= 1000
 RANDOM_STATE_CASE ?= quick_testsrc
 RESET_CASE        ?= pan_testsrc
 RESET_AT          ?= 3000
@@ -189,7 +193,8 @@ $(STEP) verilate-$(1) $(SIM_DIR)/$(1)/verilate.log plain $(STEP_LIMIT) \
 endef
 
 # one target a step, so that make runs them side by side
-GENERATED = $(sort $(CASES) $(EVENT_CASES) $(IRQ_CASE) $(RANDOM_STATE_CASE) $(RESET_CASE) $(ERROR_DATA_CASE))
+GENERATED = $(sort $(CASES) $(EVENT_CASES) $(IRQ_CASE) $(STALL_CASE) $(RANDOM_STATE_CASE) $(RESET_CASE) \
+                   $(ERROR_DATA_CASE))
 
 generate: $(addprefix generate-,$(GENERATED))
 
@@ -204,7 +209,8 @@ $(addprefix verilate-,$(sort $(BUILDS) $(PERF_BUILDS))):
 # a case on a build, "<build>-<case>"
 CASE_STEPS = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(CASES)))
 
-sims: $(CASE_STEPS) small-$(IRQ_CASE)-irq large-$(IRQ_CASE)-irq large-$(RESET_CASE)-reset large-$(ERROR_DATA_CASE)-error-data \
+sims: $(CASE_STEPS) small-$(IRQ_CASE)-irq large-$(IRQ_CASE)-irq $(addsuffix -$(STALL_CASE)-stall,large small) \
+      large-$(RESET_CASE)-reset large-$(ERROR_DATA_CASE)-error-data \
       large-$(RANDOM_STATE_CASE)-random-state $(addprefix event-large-,$(EVENT_CASES)) \
       event-small-$(RANDOM_STATE_CASE)-random-state
 
@@ -220,6 +226,11 @@ $(CASE_STEPS): verilate-$$(call step_build,$$@) generate-$$(call step_case,$$@)
 $(addsuffix -$(IRQ_CASE)-irq,large small): %-$(IRQ_CASE)-irq: verilate-% generate-$(IRQ_CASE)
 	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(IRQ_CASE)/$*-irq.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,$*) +case=$(TESTS_DIR)/$(IRQ_CASE) +seed=$(SEED) +irq +notify_ready=30
+
+# every notify beat held for NOTIFY_STALL cycles, so write responses of later CTUs arrive behind it
+$(addsuffix -$(STALL_CASE)-stall,large small): %-$(STALL_CASE)-stall: verilate-% generate-$(STALL_CASE)
+	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(STALL_CASE)/$*-stall.log tb $(STEP_LIMIT) \
+	  $(call sim_bin,$*) +case=$(TESTS_DIR)/$(STALL_CASE) +seed=$(SEED) +notify_stall=$(NOTIFY_STALL)
 
 large-$(RESET_CASE)-reset: verilate-large generate-$(RESET_CASE)
 	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(RESET_CASE)/large-reset.log tb $(STEP_LIMIT) \

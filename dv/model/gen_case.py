@@ -21,13 +21,19 @@ DEFAULTS = {
     "first_flags": False, "check_ctus": None, "seed": 1, "chain": False, "flags_mask": 7,
     "crafted_colmv": False, "qp_rows": {}, "malformed": [], "supply_all": False,
     "doorbell": "together", "commit": True, "replaced": False, "abort": False, "expect": None,
-    "read_error": None, "hold_completions": 0,
+    "read_error": None, "hold_completions": 0, "fill_completions": False,
+    "descriptor_error": [], "window_error": None, "write_error": None, "rejected_commit": None,
     "dummy_commit": False, "steer": [], "steer_last": None, "doorbell_in_abort": False, "after_notify": False,
 }
 
 CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps",
-               "same_as", "first_poc", "retune", "host_lines"}
+               "same_as", "first_poc", "retune", "host_lines", "note"}
 PHASE_FIELDS = set()
+
+
+COMPLETION_DEPTH = 32
+CTX_STATUS = 0x03C
+IRQ_STATUS = 0x018
 
 
 def align(value, step=512):
@@ -183,6 +189,8 @@ def context_program(fields, phases, layout, rng, scratch):
         if phase["after_notify"] and previous_phase:
             # the retune is staged once the previous epoch is bound
             program.append(f"notified {ctx} {previous_phase[0]['poc']}")
+        if phase["rejected_commit"]:
+            lines.extend(rejected_commit(ctx, phase, operations))
         if number == 0 or phase["commit"]:
             cfg = {"width": width, "height": height, "refs": phase["refs"], "range_x": rx, "range_y": ry,
                    "thr_h": phase["thr_h"], "thr_v": phase["thr_v"]}
@@ -231,7 +239,7 @@ def context_program(fields, phases, layout, rng, scratch):
             phase_pictures.append(entry)
             # pictures that never ran or were cut short by the host serve no later picture
             good = [p for p in pictures[first_index:-1]
-                    if not p["bad"] and p["status"] not in ("EPOCH_ERROR", "ABORTED")]
+                    if not p["bad"] and p["status"] not in ("EPOCH_ERROR", "ABORTED", "DESC_READ")]
             previous = [good[-1 - d] if len(good) > d else None for d in (0, 1)]
             entry["reference"] = previous[0]
             flags = 0
@@ -279,10 +287,31 @@ def context_program(fields, phases, layout, rng, scratch):
                 program.append("idle 200")
                 operations.append({"op": "commit", "ctx": ctx})
                 commits += 1
+            # error responses on one read or on the writes of the last CTU, the read's range failing once
+            faults = {}
+            if k in phase["descriptor_error"]:
+                descriptor = ring_base + 64 * ((len(pictures) - 1) % fields["ring_size"])
+                program.append(f"slverr_once 0x{descriptor:x} 0x{descriptor + 63:x}")
+                faults["descriptor_fault"] = True
+            if phase["window_error"] and phase["window_error"][0] == k:
+                kind = phase["window_error"][1]
+                start = window_region(kind, refs, decs, colmv)
+                program.append(f"slverr_once 0x{start:x} 0x{start + 511:x}")
+                faults["read_fault"] = kind
+            if phase["write_error"] is not None and phase["write_error"] == k:
+                last = geometry.count - 1
+                for start, size in ((out + 2560 * last, 2560), (out + 2560 * geometry.count + 512 * last, 512),
+                                    (out + 3072 * geometry.count + 512 * last, 512)):
+                    program.append(f"wslverr 0x{start:x} 0x{start + size - 1:x}")
+                faults["write_fault_ctu"] = last
+            if (faults.get("descriptor_fault") or "read_fault" in faults) and doorbell != "after_completion":
+                # the failing range must meet no other read, so each picture waits for the one before
+                raise ValueError("descriptor and window errors need the doorbell after each completion")
             program.append(f"submit {ctx} {poc} {entry['qp']} {flags} 0x{src:x} 0x{refs[0]:x} 0x{refs[1]:x} "
                            f"0x{decs[0]:x} 0x{decs[1]:x} 0x{colmv:x} 0x{out:x}")
             operation = {"op": "submit", "ctx": ctx, "poc": poc, "qp": entry["qp"], "flags": flags,
                          "src": src, "ref": refs, "ref_dec": decs, "colmv": colmv, "out": out}
+            operation.update(faults)
             if status != "OK":
                 operation["expect"] = status
             if phase["replaced"]:
@@ -328,6 +357,8 @@ def context_program(fields, phases, layout, rng, scratch):
             # the host leaves the completion queue alone for a while, so it fills
             if phase["hold_completions"]:
                 program.append(f"idle {phase['hold_completions']}")
+            if phase["fill_completions"]:
+                program.append(f"cpl_fill {COMPLETION_DEPTH}")
             program.extend(("wait", ctx, p["poc"]) for p in pictures if not p.get("waited"))
             for p in pictures:
                 p["waited"] = True
@@ -342,6 +373,36 @@ def context_program(fields, phases, layout, rng, scratch):
     layout["cursor"] = cursor
     return {"ctx": ctx, "setup": setup, "program": program, "operations": operations, "pictures": pictures,
             "commits": commits, "same_as": fields.get("same_as")}
+
+
+def window_region(kind, refs, decs, colmv):
+    """First 512 bytes of the reference plane, decimated plane or field that a window read names."""
+    if kind == "colmv":
+        start = colmv
+    elif kind.endswith("_full"):
+        start = refs[int(kind[3])]
+    else:
+        start = decs[int(kind[3])]
+    if not start:
+        raise ValueError(f"window error on {kind}, which the descriptor does not supply")
+    return start
+
+
+def rejected_commit(ctx, phase, operations):
+    """A commit of a configuration that the model rejects at every build, and the status bits it sets."""
+    bad = {"width": phase["width"], "height": phase["height"], "refs": phase["refs"],
+           "range_x": phase["range"][0], "range_y": phase["range"][1], "thr_h": phase["thr_h"],
+           "thr_v": phase["thr_v"]}
+    bad.update(phase["rejected_commit"])
+    if any(model.cfg_valid(bad, *size) for size in BUILDS.values()):
+        raise ValueError(f"context {ctx}: the rejected commit {bad} is valid at some build")
+    operations.append({"op": "cfg", "ctx": ctx, "cfg": bad})
+    operations.append({"op": "commit", "ctx": ctx})
+    status = 0x1000 + 0x400 * ctx + CTX_STATUS
+    return [f"cfg {ctx} {bad['width']} {bad['height']} {bad['refs']} {bad['range_x']} {bad['range_y']} "
+            f"{bad['thr_h']} {bad['thr_v']}", f"commit {ctx}",
+            f"read 0x{status:x} 0x4 0x4", f"write 0x{status:x} 0x4", f"read 0x{status:x} 0x0 0x4",
+            f"read 0x{IRQ_STATUS:x} 0x8 0x8", f"write 0x{IRQ_STATUS:x} 0x8", f"read 0x{IRQ_STATUS:x} 0x0 0x8"]
 
 
 def same_results(modelled, ctx, other):
@@ -410,7 +471,10 @@ def build(case, programs, out_dir, check, write=True):
     else:
         for program in contexts:
             final_host.extend(resolve(line) for line in program["program"])
-    if any(c[3] < 0 for c in completions):
+    if any(op.get("write_fault_ctu") is not None for op in operations):
+        # the specification does not say whether the counters take a CTU whose writes failed
+        pass
+    elif any(c[3] < 0 for c in completions):
         final_host.append("counters")
     else:
         total_ctus = sum(p.geometry.count for p in modelled)

@@ -179,7 +179,8 @@ add_run() {
 top_runs=${COVERAGE_TOP_RUNS:-quick_testsrc quick_testsrc:+irq:+notify_ready=30 malformed_skip
   abort_queued:+latency=200 read_error_dependent retune_queued edge_partial multi_context
   many_pictures same_cycle_registers commit_at_dispatch:+latency=40 commit_at_retire
-  doorbell_in_abort:+latency=200}
+  doorbell_in_abort:+latency=200 descriptor_read_error window_read_errors write_error_last commit_rejected
+  register_port all_contexts_busy quick_testsrc:+notify_stall=1000}
 # runs that fail in this build for a listed known issue, as top_<build>/<label>
 known_failing=${COVERAGE_KNOWN_FAILING:-}
 top_cases=$(for entry in $top_runs; do echo "${entry%%:*}"; done | sort -u)

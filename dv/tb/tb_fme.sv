@@ -294,6 +294,7 @@ module tb_fme;
   string           host_path = "";
   string           host_after_reset_path = "";
   int              notify_ready_percent = 70;
+  int              notify_stall_cycles = 0;
   longint unsigned watchdog_limit = 200000;
   longint unsigned reset_at = 0;
   int              reset_cycles = 20;
@@ -310,6 +311,9 @@ module tb_fme;
   bit              host_abort = 1'b0;
   int              notify_count = 0;
   int              beat_failures_printed = 0;
+  int              notify_waited = 0;
+  int              notify_stalled_responses = 0;
+  int              register_read_write_cycles = 0;
 
   // CTUs whose records rest on the data of a failed read
   string           undefined_key = "";
@@ -365,6 +369,18 @@ module tb_fme;
     end
   end
 
+  // register handshakes at the falling edge, where the port holds what the next rising edge takes
+  longint unsigned register_ar_cycle = 0;
+  longint unsigned register_w_cycle = 0;
+
+  always @(negedge clk) begin
+    if (!dut_in_reset) begin
+      if (s_axil_arvalid && s_axil_arready) register_ar_cycle = cycle;
+      if (s_axil_wvalid && s_axil_wready) register_w_cycle = cycle;
+      if (s_axil_arvalid && s_axil_arready && s_axil_wvalid && s_axil_wready) register_read_write_cycles++;
+    end
+  end
+
   // register port stability
   logic       lite_b_hold;
   logic [1:0] lite_b_previous;
@@ -415,7 +431,15 @@ module tb_fme;
         end
         check_record(beat);
       end
-      notify_ready <= dut_in_reset ? 1'b0 : ($urandom % 100) < notify_ready_percent;
+      if (notify_valid && !notify_ready && m_axi_bvalid) notify_stalled_responses++;
+      // with a stall set, every beat waits that many cycles before ready is drawn
+      if (notify_stall_cycles > 0) begin
+        notify_waited = notify_valid && !notify_ready ? notify_waited + 1 : 0;
+        notify_ready <= !dut_in_reset && notify_waited >= notify_stall_cycles &&
+                        ($urandom % 100) < notify_ready_percent;
+      end else begin
+        notify_ready <= dut_in_reset ? 1'b0 : ($urandom % 100) < notify_ready_percent;
+      end
     end
   end
 
@@ -832,6 +856,92 @@ module tb_fme;
           $sformatf("CNT_WR_BEATS reads %0d, %0d beats in the records of the CTUs done", value, beats));
   endtask
 
+  // completions left in the queue until it holds its depth, which it must then keep
+  task automatic fill_completions(int depth);
+    logic [31:0] count;
+    host_waiting++;
+    do begin
+      lite_read(REG_CPL_COUNT, count);
+      if (host_abort) return;
+      if (int'(count[5:0]) < depth) idle(64);
+    end while (int'(count[5:0]) < depth && !host_abort);
+    host_waiting--;
+    check(int'(count[5:0]) == depth, $sformatf("CPL_COUNT reads %0d as the queue fills, its depth is %0d", count[5:0],
+                                               depth));
+    $display("completion: queue full at cycle %0d", cycle);
+    idle(1000);
+    lite_read(REG_CPL_COUNT, count);
+    check(int'(count[5:0]) == depth, $sformatf("CPL_COUNT reads %0d 1000 cycles after the queue filled, expected %0d",
+                                               count[5:0], depth));
+  endtask
+
+  // AR and W handshakes of one register steered towards one cycle, the write's address sent
+  // ahead. A read whose handshake is not after the write's must return the old value.
+  task automatic register_read_write(int ctx, int trials);
+    logic [15:0] address = context_register(ctx, CTX_CFG_TEMPORAL);
+    int same_before = register_read_write_cycles;
+    for (int trial = 0; trial < trials; trial++) begin
+      logic [31:0] old_value = 32'(16'h0101 * (2 * trial + 1));
+      logic [31:0] new_value = 32'(16'h0101 * (2 * trial + 2));
+      logic [31:0] read_value = '0;
+      logic [31:0] value;
+      int w_delay = trial % 3 == 1 ? 1 : 0;
+      int ar_delay = trial % 3 == 2 ? 1 : 0;
+      lite_write(address, old_value);
+      while (lite_busy) @(posedge clk);
+      lite_busy = 1'b1;
+      s_axil_awvalid <= 1'b1;
+      s_axil_awaddr <= address;
+      s_axil_awprot <= '0;
+      do @(posedge clk); while (!(s_axil_awvalid && s_axil_awready));
+      s_axil_awvalid <= 1'b0;
+      register_ar_cycle = 0;
+      register_w_cycle = 0;
+      fork
+        begin
+          repeat (w_delay) @(posedge clk);
+          s_axil_wvalid <= 1'b1;
+          s_axil_wdata <= new_value;
+          s_axil_wstrb <= 4'hf;
+          do @(posedge clk); while (!(s_axil_wvalid && s_axil_wready));
+          s_axil_wvalid <= 1'b0;
+          s_axil_bready <= 1'b1;
+          do @(posedge clk); while (!(s_axil_bvalid && s_axil_bready));
+          check(s_axil_bresp == 2'b00, $sformatf("register write 0x%0h response %0d", address, s_axil_bresp));
+          s_axil_bready <= 1'b0;
+        end
+        begin
+          repeat (ar_delay) @(posedge clk);
+          s_axil_arvalid <= 1'b1;
+          s_axil_araddr <= address;
+          s_axil_arprot <= '0;
+          do @(posedge clk); while (!(s_axil_arvalid && s_axil_arready));
+          s_axil_arvalid <= 1'b0;
+          s_axil_rready <= 1'b1;
+          do @(posedge clk); while (!(s_axil_rvalid && s_axil_rready));
+          check(s_axil_rresp == 2'b00, $sformatf("register read 0x%0h response %0d", address, s_axil_rresp));
+          read_value = s_axil_rdata;
+          s_axil_rready <= 1'b0;
+        end
+      join
+      lite_busy = 1'b0;
+      if (register_ar_cycle != 0 && register_ar_cycle <= register_w_cycle)
+        check((read_value & 32'hFFFF) == old_value,
+              $sformatf("register 0x%0h read 0x%08h with its AR handshake in cycle %0d and the W handshake of 0x%08h in cycle %0d, expected the old 0x%08h",
+                        address, read_value, register_ar_cycle, new_value, register_w_cycle, old_value));
+      else
+        check((read_value & 32'hFFFF) inside {old_value, new_value},
+              $sformatf("register 0x%0h read 0x%08h beside a write of 0x%08h over 0x%08h", address, read_value,
+                        new_value, old_value));
+      idle(16);
+      lite_read(address, value);
+      check((value & 32'hFFFF) == new_value,
+            $sformatf("register 0x%0h reads 0x%08h after the write of 0x%08h", address, value, new_value));
+    end
+    $display("register: %0d trials, %0d with the read and the write handshake in one cycle", trials,
+             register_read_write_cycles - same_before);
+  endtask
+
   task automatic submit(int ctx, longint poc, int qp, int flags, addr_t src, addr_t ref0, addr_t ref1,
                         addr_t ref0_dec, addr_t ref1_dec, addr_t colmv, addr_t out);
     logic [31:0] epoch_word;
@@ -1000,6 +1110,8 @@ module tb_fme;
         "slverr": ok &= numbers.size() == 2;
         "wslverr": ok &= numbers.size() == 2;
         "idle":   ok &= numbers.size() == 1;
+        "cpl_fill": ok &= numbers.size() == 1;
+        "read_write": ok &= numbers.size() == 2;
         "abort":  ok &= numbers.size() == 1;
         "reset":  ok &= numbers.size() == 1;
         "notified": ok &= numbers.size() == 2;
@@ -1079,6 +1191,8 @@ module tb_fme;
           write_error_hi.push_back(addr_t'(numbers[1]));
         end
         "idle": idle(int'(numbers[0]));
+        "cpl_fill": fill_completions(int'(numbers[0]));
+        "read_write": register_read_write(int'(numbers[0]), int'(numbers[1]));
         "abort": lite_write(context_register(int'(numbers[0]), CTX_ABORT), 32'h1);
         "reset": apply_reset(int'(numbers[0]));
         "notified": wait_notified(int'(numbers[0]), numbers[1]);
@@ -1318,6 +1432,8 @@ module tb_fme;
     end
     measure_sustained();
     measure_true_displacement();
+    if (notify_stall_cycles > 0)
+      $display("notify: %0d cycles with a beat stalled while a write response arrived", notify_stalled_responses);
   endfunction
 
   // Pictures after the first of each context, so the pipeline fill and the first picture of a
@@ -1420,6 +1536,7 @@ module tb_fme;
     if (!$value$plusargs("host=%s", host_path)) host_path = {case_dir, "/host.txt"};
     if (!$value$plusargs("host_after_reset=%s", host_after_reset_path)) host_after_reset_path = host_path;
     if ($value$plusargs("notify_ready=%d", value)) notify_ready_percent = value;
+    if ($value$plusargs("notify_stall=%d", value)) notify_stall_cycles = value;
     if ($value$plusargs("watchdog=%d", value)) watchdog_limit = longint'(value);
     if ($value$plusargs("reset_at=%d", value)) reset_at = longint'(value);
     if ($value$plusargs("reset_cycles=%d", value)) reset_cycles = value;
@@ -1476,7 +1593,7 @@ module tb_fme;
     expected_notify = 0;
     foreach (notify_expected[ctx]) expected_notify += notify_expected[ctx].size();
     quiet_start = cycle;
-    while (cycle - quiet_start < 2000 && notify_count < expected_notify) begin
+    while (cycle - quiet_start < 2000 + longint'(notify_stall_cycles) && notify_count < expected_notify) begin
       automatic int previous_count = notify_count;
       @(posedge clk);
       if (notify_count != previous_count) quiet_start = cycle;
