@@ -930,7 +930,7 @@ module tb_fme;
               $sformatf("register 0x%0h read 0x%08h with its AR handshake in cycle %0d and the W handshake of 0x%08h in cycle %0d, expected the old 0x%08h",
                         address, read_value, register_ar_cycle, new_value, register_w_cycle, old_value));
       else
-        check((read_value & 32'hFFFF) inside {old_value, new_value},
+        check((read_value & 32'hFFFF) == old_value || (read_value & 32'hFFFF) == new_value,
               $sformatf("register 0x%0h read 0x%08h beside a write of 0x%08h over 0x%08h", address, read_value,
                         new_value, old_value));
       idle(16);
