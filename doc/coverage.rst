@@ -68,14 +68,20 @@ window       ``tb_fme_window``           mixed_small, mixed_errors and
                                          mixed_dependency
 top level    ``tb_fme``, large and       quick_testsrc, quick_testsrc with
              small build                 ``+irq +notify_ready=30``,
+                                         quick_testsrc with
+                                         ``+notify_stall=1000``,
                                          malformed_skip, abort_queued with
                                          ``+latency=200``, read_error_dependent,
                                          retune_queued, edge_partial,
                                          multi_context, many_pictures,
                                          same_cycle_registers,
                                          commit_at_dispatch with
-                                         ``+latency=40``, commit_at_retire and
-                                         doorbell_in_abort with ``+latency=200``
+                                         ``+latency=40``, commit_at_retire,
+                                         doorbell_in_abort with ``+latency=200``,
+                                         descriptor_read_error,
+                                         window_read_errors, write_error_last,
+                                         commit_rejected, register_port and
+                                         all_contexts_busy
 ===========  ==========================  ==========================================
 
 A run counts only when it exits with status 0 and prints its testbench's own
@@ -115,22 +121,19 @@ Results
 top-level runs at both builds. The total meets the target. The common folder
 does not, because the macro choice function of the RAM wrappers
 (``fme_ram_1r1w``, ``fme_ram_sp``) runs only at elaboration, so its lines and
-branch arms are never counted as run. Of the 41 cover points of the test plan,
-27 were hit at every build they name, and the other 14 are listed as known
-gaps there. The unit rows come from an earlier run, before the
-result handoff and the predictor change of the motion search, with the same
-totals.
+branch arms are never counted as run. All 41 cover points of the test plan
+were hit at every build they name.
 
 ==========  =========  ========
 unit        lines %    branch %
 ==========  =========  ========
 analysis    98.9       100.0
 axi         100.0      100.0
-common      68.1       90.9
-decision    99.2       99.5
+common      67.2       90.9
+decision    99.3       99.5
 job         100.0      100.0
 macros      100.0      100.0
-motion      98.8       97.3
+motion      98.6       97.3
 source      100.0      100.0
 window      97.8       98.7
 writer      100.0      100.0

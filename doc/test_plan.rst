@@ -30,15 +30,19 @@ abort of queued and running pictures (ABORTED)   abort_queued, regs          ``c
 epoch matching neither bank (EPOCH_ERROR)        retune_queued, regs         ``cov_status_epoch_error``
 256 commits over a bound configuration           regs                        none
 malformed descriptor (DESC_ERROR)                malformed_skip, regs        ``cov_status_desc_error``
-descriptor read error (DESC_READ)                regs                        ``cov_status_desc_read``,
-                                                                             ``cov_read_error_descriptor``
+descriptor read error (DESC_READ)                descriptor_read_error,      ``cov_status_desc_read``,
+                                                 regs                        ``cov_read_error_descriptor``
 source read error (READ_ERROR)                   read_error_dependent        ``cov_status_read_error``,
                                                                              ``cov_read_error_source``
-full-resolution window read error                window (mixed_errors)       ``cov_read_error_full_window``
-decimated window read error                      window (mixed_errors)       ``cov_read_error_dec_window``
-co-located field read error                      window (mixed_errors)       ``cov_read_error_colmv``
-write error (WRITE_ERROR)                        datapath (record writer),   ``cov_status_write_error``,
-                                                 regs                        ``cov_write_error``
+full-resolution window read error                window_read_errors,         ``cov_read_error_full_window``
+                                                 window (mixed_errors)
+decimated window read error                      window_read_errors,         ``cov_read_error_dec_window``
+                                                 window (mixed_errors)
+co-located field read error                      window_read_errors,         ``cov_read_error_colmv``
+                                                 window (mixed_errors)
+write error (WRITE_ERROR)                        write_error_last,           ``cov_status_write_error``,
+                                                 datapath (record writer),   ``cov_write_error``
+                                                 regs
 predecessor failed (DEPENDENCY)                  read_error_dependent, regs  ``cov_status_dependency``
 error completion raises IRQ_STATUS bit 1         read_error_dependent, regs  ``cov_cpl_error_posted``
 interrupt, large build                           ``make coverage``,          ``cov_irq_raised``
@@ -46,7 +50,7 @@ interrupt, large build                           ``make coverage``,          ``c
 interrupt, small build                           small-quick_testsrc-irq     ``cov_irq_raised``
 completion queue full, fetch held for an entry   many_pictures               ``cov_cpl_queue_full``
 pop while the queue is full                      many_pictures               ``cov_cpl_pop_at_full``
-pop of an empty queue                            regs                        ``cov_cpl_pop_empty``
+pop of an empty queue                            register_port, regs         ``cov_cpl_pop_empty``
 completion posted in the cycle of a pop          same_cycle_registers        ``cov_pop_at_post``
 search window clipped at the left edge           quick_testsrc, window       ``cov_window_left_edge``
 search window clipped at the top edge            quick_testsrc, window       ``cov_window_top_edge``
@@ -57,11 +61,11 @@ no reference searched                            no_refs, first pictures     ``c
 one reference searched                           quick_testsrc, ref1_only    ``cov_refs_one``
 two references searched                          edge_partial, pan_testsrc   ``cov_refs_two``
 every picture slot in use                        multi_context               ``cov_all_slots_busy``
-every context with a picture in flight           none                        ``cov_all_contexts_busy``
+every context with a picture in flight           all_contexts_busy           ``cov_all_contexts_busy``
 sixteen read bursts outstanding                  pan_testsrc, datapath       ``cov_reads_outstanding_max``
-notify stalled while write responses arrive      quick_testsrc +irq run      ``cov_notify_stall_with_response``
-register read and write in the same cycle        regs                        ``cov_register_read_and_write``
-commit rejected                                  regs                        ``cov_commit_rejected``
+notify stalled while write responses arrive      quick_testsrc stall runs    ``cov_notify_stall_with_response``
+register read and write in the same cycle        register_port, regs         ``cov_register_read_and_write``
+commit rejected                                  commit_rejected, regs       ``cov_commit_rejected``
 commit in the cycle of a dispatch check          commit_at_dispatch          ``cov_commit_at_dispatch_check``
 commit in the cycle the last CTU retires         commit_at_retire            ``cov_commit_at_last_ctu_retire``
 doorbell while an abort is pending               doorbell_in_abort           ``cov_doorbell_during_abort``
@@ -80,6 +84,18 @@ motion field, decimated tile and record ahead of the notify beat. Record
 contents, motion fields and decimated tiles are compared with the reference
 model in every top-level case.
 
+The error cases check only what the interface specification defines. A window
+or field read error can land after the last CTU of its picture has started, so
+window_read_errors holds the CTUs done to at most the picture's count. The
+memory model returns the stored data beside an error response, and the data of
+a failed read is used as it arrives, so those records are still compared with
+the model. write_error_last fails every write of the last CTU, so exactly the
+CTUs before it must be done. It leaves out the counters check, because the
+specification does not say whether CNT_CTUS and CNT_WR_BEATS take a CTU whose
+writes failed. In register_port a read whose handshake comes after the write's
+may return either value, because a context register changes only when the job
+unit applies the write.
+
 Runs outside the case list
 --------------------------
 
@@ -89,6 +105,9 @@ run in ``make test``                    what it adds
 small-quick_testsrc-irq                 host waits on ``irq``, notify ready 30%
 large-pan_testsrc-reset                 reset asserted at cycle 3000, in mid-picture
 large-read_error_dependent-error-data   junk read data on the failed read
+large-quick_testsrc-stall,              every notify beat held 1,000 cycles before
+small-quick_testsrc-stall               ready is drawn, so later write responses
+                                        arrive behind it
 large-quick_testsrc-random-state        random power-up state of every flop
 event-large-quick_testsrc               the event simulator
 perf-large-pan_edges,                   sustained cycles per CTU and true
@@ -153,24 +172,5 @@ Because the contexts outnumber the picture slots at the large build,
 Known gaps
 ----------
 
-The points below are not hit by the runs of ``make coverage``. Each is listed
-with its reason, and ``make coverage`` reports it without failing.
-
-=======================================  ==========================================================
-point                                    reason
-=======================================  ==========================================================
-``cov_status_desc_read``                 no top-level case injects a descriptor read error; regs tests it
-``cov_status_write_error``               no top-level case injects a write error; regs and datapath test it
-``cov_read_error_descriptor``            no top-level case injects a descriptor read error; regs tests it
-``cov_read_error_full_window``           no top-level case injects a window read error; window tests it
-``cov_read_error_dec_window``            no top-level case injects a window read error; window tests it
-``cov_read_error_colmv``                 no top-level case injects a field read error; window tests it
-``cov_write_error``                      no top-level case injects a write error; regs and datapath test it
-``cov_all_contexts_busy``                no top-level case runs every context of the small build at once
-``cov_commit_rejected``                  no top-level case commits a bad configuration; regs tests it
-``cov_cpl_queue_full``                   many_pictures fills the queue at the large build only
-``cov_cpl_pop_at_full``                  many_pictures fills the queue at the large build only
-``cov_cpl_pop_empty``                    the top-level host pops only after reading a nonzero count; regs tests it
-``cov_register_read_and_write``          the top-level host makes one register access at a time
-``cov_notify_stall_with_response``       not reached by the coverage runs, notify ready at 30% included
-=======================================  ==========================================================
+Every point of the cover point table is hit by the runs of ``make coverage``
+at the builds it names, so no point is listed as a known gap.

@@ -254,7 +254,16 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   200-cycle latency applies to reads.
 - Random cases put write errors only on the last CTU of a picture and skip the
   counters check after them, because the specification does not say which
-  CTUs count as done when a record write fails and later CTUs finish.
+  CTUs count as done when a record write fails and later CTUs finish. The
+  directed case `write_error_last` fails the last CTU too, and it skips the
+  counters check because the specification does not say whether CNT_CTUS and
+  CNT_WR_BEATS take a CTU whose writes failed.
+- Two runs reach their cover points by timing that suits the present design.
+  `register_port` skews its register read and write by at most one cycle,
+  which met in two of six trials, and the stall runs hold every notify beat
+  1,000 cycles, where 300 cycles left no write response behind a stalled beat.
+  A change of the register port's ready timing or of the record writer's
+  buffering can take either point away, and `make coverage` then reports it.
 - The same-cycle cases steer their register writes by offsets from port
   events that fit the present pipeline; a change of latency needs a new sweep,
   and the required cover point fails until then. Partial write strobes are
@@ -283,8 +292,6 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   tasks that hold a string across a wait are kept out of line (doc/coverage.rst,
   section Testbenches). A new task of that kind needs the same mark, or the
   parallel cases fail in `make coverage` alone.
-- Cover points that `make coverage` does not reach are listed, each with its
-  reason, in the known gaps of doc/test_plan.rst.
 - Mutant rows 8 and 24 are proved equivalent on the changed expression only,
   and rows 25 and 30 on the whole module from a common all-zero start. Row 12 is
   waived with its reason in the table. Row 5's line, the write
