@@ -262,6 +262,16 @@ LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 # budget follows the tree, and the core is larger to make room for the buffers.
 PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) \
                          HOLD_BUFFER_PERCENT=60
+# The window cache is left out of PNR_BLOCKS. These are the settings of its second
+# attempt. Its clock tree is about 1.2 ns long at the slow corner across a 1.4 mm die,
+# so every register behind an input port missed hold by up to 1.15 ns before repair, and
+# BUFx2 chains long enough for that did not fit the rows. The library's hold buffers
+# (HB*xp67) are freed for it and the larger hold repair follows the tree. Hold then met
+# at both corners, but the padded input paths that pass through logic missed setup by
+# up to 79.3 ps at WC.
+PNR_FLOW_fme_window ?= POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60 \
+                       DONT_USE_CELLS='*x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
+                       N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*'
 # The source fetch is left out of PNR_BLOCKS. These are the settings of its second
 # attempt, a wider halo across the pins of its 48 register-file macros and a larger
 # core, and the router still failed at those pins.
