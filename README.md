@@ -207,13 +207,25 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   30,092 cells: 647 violations with the low-utilization settings of those
   attempts, then 374 with the common config, each with shorts that stopped
   parasitic extraction). The window cache (116,575 cells after synthesis,
-  366 macros) was laid out whole once (`make pnr PNR_BLOCKS=fme_window`): every
-  net routed with no DRC violation, but it missed hold by 903.6 ps at WC and
-  527.5 ps at BC and setup by 43.3 ps at WC, after the flow's hold repair had
-  inserted 14,688 buffers and reported that it could not repair every hold
-  check. It has had no second attempt. The motion search (about 520,000 cells)
-  has had no layout attempt. So the full design has no layout and no
-  routed-netlist equivalence proof.
+  366 macros) missed twice, laid out whole (`make pnr PNR_BLOCKS=fme_window`)
+  with every net routed and no DRC violation each time. Its clock tree is
+  about 1.2 ns long at WC across its 1.4 mm die, far longer than the 60 ps
+  that the layout SDC's 100 ps minimum input delay allows the far register,
+  so every register behind an input port misses hold by up to 1.15 ns before
+  repair. The first attempt, with the flow's own hold repair (14,688
+  buffers), missed hold by 903.6 ps at WC and 527.5 ps at BC and setup by
+  43.3 ps at WC. The second (`PNR_FLOW_fme_window`: the library's hold
+  buffers freed and the larger hold repair after the tree) met hold at both
+  corners (89.7 ps at WC, 20.6 ps at BC, 453,463 cells), but 11 input paths
+  that pass through logic before their registers (from `job_win_pic_valid`,
+  `win_rd_dec_req_ready` and `me_win_full_req`) missed setup by up to
+  79.3 ps at WC. The worst of them carries about 3.5 ns of hold cells at WC,
+  because the padding that hold needs at BC takes about twice as long at WC.
+  The second attempt's routed netlist, with its 366 macros compared at their
+  pins, was proved equal to its RTL by the check that `make pnr` runs after a
+  pass, run by hand once the layout check had failed.
+  The motion search (about 520,000 cells) has had no layout attempt. So the
+  full design has no layout and no routed-netlist equivalence proof.
 - Synthesis timing is an estimate before layout, with margins of 102 ps
   (large, in the coarse search's lane-key reduction) and 95 ps (small, from
   the refinement's load step into the window's row address). The worst path
