@@ -154,6 +154,7 @@ module fme_top
   mv_t             [      REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv;
   logic                                                   me_win_ctu_done;
   logic                                                   me_win_full_req_valid;
+  logic                                                   win_me_full_req_ready;
   win_full_req_t                                          me_win_full_req;
   win_full_row_t                                          win_me_full_row;
   logic                                                   me_win_dec_req_valid;
@@ -447,6 +448,7 @@ module fme_top
       .win_me_colmv          (win_me_colmv),
       .me_win_ctu_done       (me_win_ctu_done),
       .me_win_full_req_valid (me_win_full_req_valid),
+      .win_me_full_req_ready (win_me_full_req_ready),
       .me_win_full_req       (me_win_full_req),
       .win_me_full_row       (win_me_full_row),
       .me_win_dec_req_valid  (me_win_dec_req_valid),
@@ -504,6 +506,7 @@ module fme_top
       .win_me_colmv         (win_me_colmv),
       .me_win_ctu_done      (me_win_ctu_done),
       .me_win_full_req_valid(me_win_full_req_valid),
+      .win_me_full_req_ready(win_me_full_req_ready),
       .me_win_full_req      (me_win_full_req),
       .win_me_full_row      (win_me_full_row),
       .me_win_dec_req_valid (me_win_dec_req_valid),

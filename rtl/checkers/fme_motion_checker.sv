@@ -14,6 +14,7 @@ module fme_motion_checker
     input logic                           win_me_colmv_ready,
     input logic                           me_win_ctu_done,
     input logic                           me_win_full_req_valid,
+    input logic                           win_me_full_req_ready,
     input win_full_req_t                  me_win_full_req,
     input logic                           me_win_dec_req_valid,
     input win_dec_req_t                   me_win_dec_req,
@@ -50,7 +51,8 @@ module fme_motion_checker
       checker_reads_q <= '0;
     end else begin
       checker_reads_q <= {
-        checker_reads_q[READ_LATENCY-2:0], me_win_full_req_valid || me_win_dec_req_valid
+        checker_reads_q[READ_LATENCY-2:0],
+        (me_win_full_req_valid && win_me_full_req_ready) || me_win_dec_req_valid
       };
     end
   end
@@ -107,6 +109,11 @@ module fme_motion_checker
       me_tc_open
   ))
   else $error("motion: CTU open changed while stalled");
+
+  motion_full_stable_a :
+  assert property (me_win_full_req_valid && !win_me_full_req_ready |=>
+                   me_win_full_req_valid && $stable(me_win_full_req))
+  else $error("motion: full read changed while held");
 
   motion_write_known_a :
   assert property (me_tc_write_valid |-> !$isunknown(

@@ -2,41 +2,32 @@
 module fme_window_full_ring_twin
   import fme_pkg::*;
   import fme_window_pkg::*;
-#(
-    parameter int READ_RUN = 22
-) (
+(
     input logic                  clk,
     input logic                  rst_n,
     input logic                  ring_push_valid,
     input logic                  ring_push_room,
     input logic [FULL_BANKS-1:0] ring_rd_en,
-    input logic                  ring_drain
+    input logic                  ring_drain,
+    input logic                  ring_read_hold
 );
 
-  localparam int WaitLimit = READ_RUN + 2;
+  localparam int WaitLimit = FULL_DRAIN_WAIT + 3;
 
   int twin_pending_q;
   int twin_run_q;
   int twin_wait_q;
-  int twin_wait_run_q;
 
-  // beats held, consecutive read cycles, and the longest run met while the beats wait
+  // beats held, consecutive read cycles, cycles waited
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      twin_pending_q  <= 0;
-      twin_run_q      <= 0;
-      twin_wait_q     <= 0;
-      twin_wait_run_q <= 0;
+      twin_pending_q <= 0;
+      twin_run_q     <= 0;
+      twin_wait_q    <= 0;
     end else begin
       twin_pending_q <= twin_pending_q + int'(ring_push_valid) - int'(ring_drain);
-      twin_run_q <= (ring_rd_en != '0) ? twin_run_q + 1 : 0;
-      if (twin_pending_q != 0 && !ring_drain) begin
-        twin_wait_q     <= twin_wait_q + 1;
-        twin_wait_run_q <= (twin_run_q + 1 > twin_wait_run_q) ? twin_run_q + 1 : twin_wait_run_q;
-      end else begin
-        twin_wait_q     <= 0;
-        twin_wait_run_q <= 0;
-      end
+      twin_run_q     <= (ring_rd_en != '0) ? twin_run_q + 1 : 0;
+      twin_wait_q    <= (twin_pending_q != 0 && !ring_drain) ? twin_wait_q + 1 : 0;
     end
   end
 
@@ -55,16 +46,18 @@ module fme_window_full_ring_twin
   assert property (ring_drain |-> twin_pending_q > 0)
   else $error("ring twin: drain with no beat held");
 
-  // A reader that keeps the banks busy for longer runs can hold the fill back without
-  // bound, so the limit applies only to waits in which every run was short.
   ring_twin_progress_a :
-  assert property (twin_wait_q <= WaitLimit || twin_wait_run_q > READ_RUN)
-  else
-    $error(
-        "ring twin: beats waited %0d cycles behind reads of at most %0d cycles",
-        twin_wait_q,
-        twin_wait_run_q
-    );
+  assert property (twin_wait_q <= WaitLimit)
+  else $error("ring twin: beats waited %0d cycles for a bank", twin_wait_q);
+
+  // the window takes no request in a hold cycle, so the banks are free in the next one
+  ring_twin_hold_free_a :
+  assert property (ring_read_hold |=> ring_rd_en == '0)
+  else $error("ring twin: read in the cycle after a hold");
+
+  ring_twin_hold_run_a :
+  assert property (ring_read_hold |-> twin_run_q >= FULL_DRAIN_WAIT)
+  else $error("ring twin: hold after a run of %0d reads", twin_run_q);
 
   // verilator lint_on SYNCASYNCNET
 
@@ -76,6 +69,7 @@ bind fme_window_full_ring fme_window_full_ring_twin u_fme_window_full_ring_twin 
     .ring_push_valid(ring_push_valid),
     .ring_push_room (ring_push_room),
     .ring_rd_en     (ring_rd_en),
-    .ring_drain     (ring_drain)
+    .ring_drain     (ring_drain),
+    .ring_read_hold (ring_read_hold)
 );
 `endif

@@ -28,6 +28,7 @@ module fme_motion_refine
     output logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] refine_engine_reference,
     input logic [ENGINES-1:0][3:0][BLOCK_SAD_W-1:0] engine_refine_sad,
     output logic me_win_full_req_valid,
+    input logic win_me_full_req_ready,
     output win_full_req_t me_win_full_req,
     input win_full_row_t win_me_full_row,
     output logic me_sf_rd_en,
@@ -97,6 +98,7 @@ module fme_motion_refine
 
   // load sequencer
   logic load_active_q;
+  logic load_take;
   step_t load_step_q;
   logic load_bank_q;
   logic load_finished_q;
@@ -191,6 +193,7 @@ module fme_motion_refine
       (load_step_q.predictor + 2'd1 == job_predictors_q);
   assign load_row_last = load_row_q == 5'(PATCH_ROWS - 1);
   assign load_begin = !load_active_q && !load_finished_q && !bank_full_q[load_bank_q];
+  assign load_take = load_active_q && win_me_full_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,7 +208,7 @@ module fme_motion_refine
     end else if (load_begin) begin
       load_active_q <= 1'b1;
       load_row_q    <= '0;
-    end else if (load_active_q) begin
+    end else if (load_take) begin
       if (load_row_last) begin
         load_active_q <= 1'b0;
         load_row_q    <= '0;
@@ -230,7 +233,7 @@ module fme_motion_refine
   assign me_win_full_req.y = job_origin_y_q + full_coord_t'({load_step_q.band, 4'b0}) +
       full_coord_t'(load_vector_y) - full_coord_t'(REFINE_RADIUS) + full_coord_t'(load_row_q);
 
-  assign me_sf_rd_en = load_active_q && (load_row_q < 5'(DEC_TILE));
+  assign me_sf_rd_en = load_take && (load_row_q < 5'(DEC_TILE));
   assign me_sf_rd_entry = job_entry_q;
   assign me_sf_rd_row = {load_step_q.band, load_row_q[3:0]};
 
@@ -239,7 +242,7 @@ module fme_motion_refine
       row_valid_q    <= '0;
       source_valid_q <= '0;
     end else begin
-      row_valid_q    <= {row_valid_q[WIN_FULL_LATENCY-2:0], load_active_q};
+      row_valid_q    <= {row_valid_q[WIN_FULL_LATENCY-2:0], load_take};
       source_valid_q <= {source_valid_q[SRC_READ_LATENCY-2:0], me_sf_rd_en};
     end
   end

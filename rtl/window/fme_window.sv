@@ -18,6 +18,7 @@ module fme_window
     output mv_t             [ REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv,
     input  logic                                              me_win_ctu_done,
     input  logic                                              me_win_full_req_valid,
+    output logic                                              win_me_full_req_ready,
     input  win_full_req_t                                     me_win_full_req,
     output win_full_row_t                                     win_me_full_row,
     input  logic                                              me_win_dec_req_valid,
@@ -261,6 +262,7 @@ module fme_window
   logic [REF_COUNT-1:0] full_discard;
   logic [REF_COUNT-1:0] full_drain;
   logic [REF_COUNT-1:0] full_push_room;
+  logic [REF_COUNT-1:0] full_read_hold;
   logic full_err_valid;
   logic [SLOT_W-1:0] full_err_slot;
   logic full_burst_done;
@@ -361,7 +363,8 @@ module fme_window
         .ring_rd_data(full_read_data[ref_index]),
         .ring_push_room(full_push_room[ref_index]),
         .ring_drain(full_drain[ref_index]),
-        .ring_item_landed(full_item_landed[ref_index])
+        .ring_item_landed(full_item_landed[ref_index]),
+        .ring_read_hold(full_read_hold[ref_index])
     );
 
     assign full_release[ref_index] = 2'(full_drain[ref_index]) + 2'(full_discard[ref_index]);
@@ -384,6 +387,9 @@ module fme_window
     );
   end
 
+  // both references share the read pipeline, so either ring's hold stops it
+  assign win_me_full_req_ready = !(|full_read_hold);
+
   fme_window_full_read #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_full_read (
@@ -391,7 +397,7 @@ module fme_window
       .rst_n(rst_n),
       .pic_width(head_width_q),
       .pic_height(head_height_q),
-      .me_win_full_req_valid(me_win_full_req_valid),
+      .me_win_full_req_valid(me_win_full_req_valid && win_me_full_req_ready),
       .me_win_full_req(me_win_full_req),
       .read_en(full_read_en),
       .read_addr(full_read_addr),

@@ -13,7 +13,8 @@ module fme_window_full_ring
     output word_t       [FULL_BANKS-1:0]                  ring_rd_data,
     output logic                                          ring_push_room,
     output logic                                          ring_drain,
-    output logic                                          ring_item_landed
+    output logic                                          ring_item_landed,
+    output logic                                          ring_read_hold
 );
 
   localparam int BANK_WORDS = MAX_WIDTH / WORD_SAMPLES / FULL_BANKS;
@@ -21,6 +22,7 @@ module fme_window_full_ring
   localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int CountWidth = $clog2(FULL_BUFFER_BEATS + 1);
   localparam int BufferAddrWidth = $clog2(FULL_BUFFER_BEATS);
+  localparam int LostWidth = $clog2(FULL_DRAIN_WAIT);
 
   logic [BufferAddrWidth-1:0] buffer_write_q;
   logic [BufferAddrWidth-1:0] buffer_read_q;
@@ -31,6 +33,10 @@ module fme_window_full_ring
   logic head_move;
   logic head_valid_q;
   full_write_t head_q;
+  logic head_lost;
+  logic head_lost_limit;
+  logic [LostWidth-1:0] head_lost_q;
+  logic read_hold_q;
 
   // the buffer pointers wrap on their own
   if ((FULL_BUFFER_BEATS & (FULL_BUFFER_BEATS - 1)) != 0) begin : g_depth_check
@@ -94,6 +100,28 @@ module fme_window_full_ring
       head_q <= buffer_out;
     end
   end
+
+  // Hold the reader for one cycle after the head has lost its bank FULL_DRAIN_WAIT cycles
+  // running. A read takes the banks one cycle after its request, so the hold cycle leaves
+  // every bank free in the cycle after it.
+  assign head_lost = head_valid_q && ring_rd_en[head_q.bank];
+  assign head_lost_limit = (head_lost_q == LostWidth'(FULL_DRAIN_WAIT - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_lost_q <= '0;
+      read_hold_q <= 1'b0;
+    end else begin
+      read_hold_q <= head_lost && head_lost_limit;
+      if (!head_lost || head_lost_limit) begin
+        head_lost_q <= '0;
+      end else begin
+        head_lost_q <= head_lost_q + 1'b1;
+      end
+    end
+  end
+
+  assign ring_read_hold = read_hold_q;
 
   // The row address takes the bank words of a ring row as a whole number, and the width
   // field of a picture must reach the build's maximum.

@@ -19,6 +19,11 @@ package fme_window_pkg;
   localparam int FULL_LEFT_REACH = FULL_ROW_SAMPLES - 1;
   localparam int FULL_BUFFER_BEATS = 64;
 
+  // The reader is held for one cycle once a waiting word has lost its bank this many cycles
+  // running. The refinement reads a patch in one run of 22 rows, one fewer, so the search
+  // itself is never held.
+  localparam int FULL_DRAIN_WAIT = DEC_TILE + 2 * REFINE_RADIUS + 1;
+
   // words of one CTU column, and a word count that holds any picture row
   localparam int CTU_WORDS = CTU_SIZE / WORD_SAMPLES;
   localparam int ROW_WORDS_W = PIC_DIM_W - $clog2(WORD_SAMPLES) + 1;
