@@ -1,11 +1,14 @@
-# Unbounded proofs by abc pdr. The bank of every pushed word is free.
-# runs: any rows, at most 22 read cycles in a row, as the refinement loads a patch
-# rows: each read of a run one row below the last, six banks at most
+# Unbounded proofs by abc pdr. The bank of every pushed word is free, and a cycle after
+# the ring's hold has no read, as the window stops its read pipeline.
+# runs: any reads in any cycle, with no idle cycle
+# rows: each read one row below the last, six banks at most
+# search: at most 22 read cycles in a row, as the refinement loads a patch, and no hold
 # The RAM wrappers of the write buffer and the banks are replaced by models with no
 # storage and free read data, since the proofs are about drains and not about words.
 [tasks]
 runs
 rows
+search
 
 [options]
 mode prove
@@ -14,8 +17,9 @@ mode prove
 abc pdr
 
 [script]
-runs: read_slang -G READ_RUN=22 -G WAIT_LIMIT=24 --top fme_window_full_ring_props fme_pkg.sv fme_window_pkg.sv fme_ram_sp_free.sv fme_ram_1r1w_free.sv fme_window_full_ring.sv fme_window_full_ring_props.sv
-rows: read_slang -G READ_RUN=22 -G ROW_STEP=1 -G WAIT_LIMIT=5 --top fme_window_full_ring_props fme_pkg.sv fme_window_pkg.sv fme_ram_sp_free.sv fme_ram_1r1w_free.sv fme_window_full_ring.sv fme_window_full_ring_props.sv
+runs: read_slang -G WAIT_LIMIT=26 --top fme_window_full_ring_props fme_pkg.sv fme_window_pkg.sv fme_ram_sp_free.sv fme_ram_1r1w_free.sv fme_window_full_ring.sv fme_window_full_ring_props.sv
+rows: read_slang -G ROW_STEP=1 -G WAIT_LIMIT=5 --top fme_window_full_ring_props fme_pkg.sv fme_window_pkg.sv fme_ram_sp_free.sv fme_ram_1r1w_free.sv fme_window_full_ring.sv fme_window_full_ring_props.sv
+search: read_slang -G READ_RUN=22 -G WAIT_LIMIT=24 --top fme_window_full_ring_props fme_pkg.sv fme_window_pkg.sv fme_ram_sp_free.sv fme_ram_1r1w_free.sv fme_window_full_ring.sv fme_window_full_ring_props.sv
 prep -top fme_window_full_ring_props
 async2sync
 

@@ -2,9 +2,9 @@ module fme_window_full_ring_props
   import fme_pkg::*;
   import fme_window_pkg::*;
 #(
-    parameter int READ_RUN = 22,
+    parameter int READ_RUN = 0,
     parameter bit ROW_STEP = 1'b0,
-    parameter int WAIT_LIMIT = READ_RUN + 2,
+    parameter int WAIT_LIMIT = FULL_DRAIN_WAIT + 3,
     localparam int PendingW = $clog2(FULL_BUFFER_BEATS + 3) + 1,
     localparam int RunW = $clog2(READ_RUN + 2) + 1,
     localparam int WaitW = $clog2(WAIT_LIMIT + 2) + 1
@@ -22,10 +22,12 @@ module fme_window_full_ring_props
   logic                   ring_push_room;
   logic                   ring_drain;
   logic                   ring_item_landed;
+  logic                   ring_read_hold;
   logic  [  PendingW-1:0] pending_q;
   logic  [      RunW-1:0] run_q;
   logic  [     WaitW-1:0] wait_q;
   logic  [FULL_BANKS-1:0] read_last_q;
+  logic                   hold_last_q;
   logic                   read_span_ok;
 
   // reset in the first cycle only
@@ -49,7 +51,8 @@ module fme_window_full_ring_props
       .ring_rd_data    (ring_rd_data),
       .ring_push_room  (ring_push_room),
       .ring_drain      (ring_drain),
-      .ring_item_landed(ring_item_landed)
+      .ring_item_landed(ring_item_landed),
+      .ring_read_hold  (ring_read_hold)
   );
 
   // A row read touches at most six neighbouring banks, and the next row of a run
@@ -67,9 +70,10 @@ module fme_window_full_ring_props
 
   always @(posedge clk) begin
     read_last_q <= ring_rd_en;
+    hold_last_q <= rst_n && ring_read_hold;
   end
 
-  // walker credits and reader runs
+  // walker credits, the window's hold and, where a task sets READ_RUN, reader runs
   always @(posedge clk) begin
     if (!rst_n) begin
       assume (!ring_push_valid);
@@ -78,19 +82,22 @@ module fme_window_full_ring_props
       if (ring_push_valid) begin
         assume (ring_push_room);
       end
-      if (run_q == RunW'(READ_RUN)) begin
+      if (hold_last_q) begin
+        assume (ring_rd_en == '0);
+      end
+      if (READ_RUN != 0 && run_q == RunW'(READ_RUN)) begin
         assume (ring_rd_en == '0);
       end
       if (ROW_STEP) begin
         assume (read_span_ok);
-        if (run_q != '0 && ring_rd_en != '0) begin
+        if (read_last_q != '0 && ring_rd_en != '0) begin
           assume (ring_rd_en == {read_last_q[FULL_BANKS-3:0], read_last_q[FULL_BANKS-1-:2]});
         end
       end
     end
   end
 
-  // beats held, consecutive read cycles, cycles waited
+  // beats held, consecutive read cycles up to READ_RUN, cycles waited
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_q <= '0;
@@ -98,8 +105,12 @@ module fme_window_full_ring_props
       wait_q    <= '0;
     end else begin
       pending_q <= pending_q + PendingW'(ring_push_valid) - PendingW'(ring_drain);
-      run_q     <= (ring_rd_en != '0) ? run_q + 1'b1 : '0;
-      wait_q    <= (pending_q != '0 && !ring_drain) ? wait_q + 1'b1 : '0;
+      if (ring_rd_en == '0) begin
+        run_q <= '0;
+      end else if (run_q != RunW'(READ_RUN)) begin
+        run_q <= run_q + 1'b1;
+      end
+      wait_q <= (pending_q != '0 && !ring_drain) ? wait_q + 1'b1 : '0;
     end
   end
 
@@ -110,6 +121,10 @@ module fme_window_full_ring_props
       end
       assert (pending_q <= PendingW'(FULL_BUFFER_BEATS + 2));
       assert (wait_q <= WaitW'(WAIT_LIMIT));
+      // the motion search's runs never raise the hold
+      if (READ_RUN != 0 && READ_RUN < FULL_DRAIN_WAIT) begin
+        assert (!ring_read_hold);
+      end
     end
   end
 
