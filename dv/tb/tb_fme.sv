@@ -237,6 +237,15 @@ module tb_fme;
     .m_axi_wready (m_axi_wready)
   );
 
+  // The window holds only readers that outlast a refinement run, so the motion search
+  // must never see a hold.
+  int full_reads_held = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_top.u_motion.me_win_full_req_valid && !dut.u_top.u_motion.win_me_full_req_ready)
+      full_reads_held++;
+  end
+
   // pictures, keyed by "ctx:poc"
   typedef struct {
     int              ctx;
@@ -1254,6 +1263,7 @@ module tb_fme;
       end
     end
     check(mismatches == 0, $sformatf("end of run: %0d of %0d expected beats differ", mismatches, expected.size()));
+    check(full_reads_held == 0, $sformatf("end of run: %0d full-resolution reads held by the window", full_reads_held));
     if (undefined_records > 0)
       $display("note: %0d records rest on the data of a failed read and were not compared", undefined_records);
     if (skipped > 0)

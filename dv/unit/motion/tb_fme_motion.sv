@@ -70,6 +70,7 @@ module tb_fme_motion;
   mv_t [REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv;
   logic me_win_ctu_done;
   logic me_win_full_req_valid;
+  logic win_me_full_req_ready;
   win_full_req_t me_win_full_req;
   win_full_row_t win_me_full_row;
   logic me_win_dec_req_valid;
@@ -104,6 +105,7 @@ module tb_fme_motion;
       .win_me_colmv         (win_me_colmv),
       .me_win_ctu_done      (me_win_ctu_done),
       .me_win_full_req_valid(me_win_full_req_valid),
+      .win_me_full_req_ready(win_me_full_req_ready),
       .me_win_full_req      (me_win_full_req),
       .win_me_full_row      (win_me_full_row),
       .me_win_dec_req_valid (me_win_dec_req_valid),
@@ -519,6 +521,8 @@ module tb_fme_motion;
   int head_ctu;
   int head_age;
   int ready_delay[5];
+  bit full_hold_random = 1'b0;
+  int full_held = 0;
 
   always @(posedge clk) begin
     win_full_req_t request;
@@ -542,7 +546,12 @@ module tb_fme_motion;
             SAMPLE_W'(dec_sample(int'(column.ref_sel), int'(column.x), int'(column.y) + k));
       end
     end
-    full_pipe_valid[0] <= me_win_full_req_valid;
+    // The random holds draw from their own generator, so the other cases keep their timing.
+    win_me_full_req_ready <= !full_hold_random || ($urandom_range(0, 3) != 0);
+    if (me_win_full_req_valid && !win_me_full_req_ready) begin
+      full_held++;
+    end
+    full_pipe_valid[0] <= me_win_full_req_valid && win_me_full_req_ready;
     full_pipe_req[0] <= me_win_full_req;
     dec_pipe_valid[0] <= me_win_dec_req_valid;
     dec_pipe_req[0] <= me_win_dec_req;
@@ -993,6 +1002,26 @@ module tb_fme_motion;
 
     for (int k = 0; k < cases.size(); k++) begin
       run_case(cases[k], k % SLOT_COUNT);
+    end
+    if (full_held != 0) begin
+      $display("ERROR full-resolution reads held %0d cycles with the hold off", full_held);
+      errors++;
+    end
+
+    // the window holds a quarter of the full-resolution reads
+    full_hold_random = 1'b1;
+    foreach (cases[k]) begin
+      if (cases[k].name inside {"full_range", "ragged_edges", "bottom_row", "random_range_3"}) begin
+        case_t held_case;
+        held_case = cases[k];
+        held_case.name = {"held_", cases[k].name};
+        run_case(held_case, k % SLOT_COUNT);
+      end
+    end
+    $display("full-resolution reads held: %0d cycles", full_held);
+    if (full_held == 0) begin
+      $display("ERROR no full-resolution read was held");
+      errors++;
     end
 
     $display("tb_fme_motion ENGINES=%0d: %0d checks, %0d errors", ENGINES, checks, errors);

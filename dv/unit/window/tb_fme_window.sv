@@ -42,6 +42,7 @@ module tb_fme_window #(
   mv_t [REF_COUNT-1:0][BLOCK_COUNT-1:0] win_me_colmv;
   logic me_win_ctu_done;
   logic me_win_full_req_valid;
+  logic win_me_full_req_ready;
   win_full_req_t me_win_full_req;
   win_full_row_t win_me_full_row;
   logic me_win_dec_req_valid;
@@ -73,6 +74,7 @@ module tb_fme_window #(
       .win_me_colmv(win_me_colmv),
       .me_win_ctu_done(me_win_ctu_done),
       .me_win_full_req_valid(me_win_full_req_valid),
+      .win_me_full_req_ready(win_me_full_req_ready),
       .me_win_full_req(me_win_full_req),
       .win_me_full_row(win_me_full_row),
       .me_win_dec_req_valid(me_win_dec_req_valid),
@@ -121,6 +123,8 @@ module tb_fme_window #(
   int hold_picture = -1;
   int hold_cycles = 0;
   bit ready_hold = 1'b0;
+  bit full_busy = 1'b0;
+  longint full_held = 0;
 
   // reference content, the decimated planes share the luma plane numbers
   logic [9:0] luma[LUMA_PLANES][PLANE_H][PLANE_W];
@@ -535,6 +539,16 @@ module tb_fme_window #(
   longint full_reads = 0;
   longint dec_reads = 0;
 
+  // held full-resolution requests, offered again by the reader
+  bit full_refused = 1'b0;
+
+  always @(posedge clk) begin
+    full_refused <= me_win_full_req_valid && !win_me_full_req_ready;
+    if (me_win_full_req_valid && !win_me_full_req_ready) begin
+      full_held++;
+    end
+  end
+
   always @(posedge clk) begin : check_reads
     if (full_history[2].valid) begin
       read_t r;
@@ -579,6 +593,7 @@ module tb_fme_window #(
     full_history[2] <= full_history[1];
     full_history[1] <= full_history[0];
     full_history[0] <= full_now;
+    full_history[0].valid <= full_now.valid && win_me_full_req_ready;
     dec_history[2]  <= dec_history[1];
     dec_history[1]  <= dec_history[0];
     dec_history[0]  <= dec_now;
@@ -605,6 +620,7 @@ module tb_fme_window #(
     int cx = index % cols;
     int cy = index / cols;
     int waited = 0;
+    int busy_ref;
 
     while (!((&win_me_coarse_ready) && (&win_me_fine_ready) && win_me_colmv_ready)) begin
       @(negedge clk);
@@ -659,12 +675,23 @@ module tb_fme_window #(
       end
     end
 
-    for (int step = 0; step < ctu_cycles; step++) begin
+    // A full-resolution request that the window holds is offered again until it is
+    // taken. The busy reader reads one ring every cycle, rows four apart, so it keeps
+    // the same six banks of that ring busy.
+    busy_ref = pick_ref(pic.ref_use);
+    for (int step = 0; step < ctu_cycles || full_refused; step++) begin
       read_t full;
       read_t column;
       full   = '{valid: 1'b0, picture: p, ref_sel: 0, x: 0, y: 0, last_row: 16 * cy + 31};
       column = full;
-      if (pic.ref_use != 2'b00 && $urandom_range(0, 3) != 0) begin
+      if (full_refused) begin
+        full = full_now;
+      end else if (pic.ref_use != 2'b00 && full_busy) begin
+        full.valid = 1'b1;
+        full.ref_sel = busy_ref;
+        full.x = cx * 64;
+        full.y = cy * 64 + 4 * (step % 16);
+      end else if (step < ctu_cycles && pic.ref_use != 2'b00 && $urandom_range(0, 3) != 0) begin
         full.valid = 1'b1;
         full.ref_sel = pick_ref(pic.ref_use);
         full.x = pick(cx * 64 - 131, cx * 64 + 194 - (FULL_ROW_SAMPLES - 1));
@@ -800,6 +827,7 @@ module tb_fme_window #(
     void'($value$plusargs("steady_limit=%d", steady_limit));
     void'($value$plusargs("ack_delay=%d", ack_delay));
     void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    full_busy = $test$plusargs("full_busy");
     $display(
         "window testbench: %0d by %0d build, scenario %s, %0d cycles a CTU, latency %0d to %0d, acknowledgements after %0d",
         MAX_WIDTH, MAX_HEIGHT, scenario, ctu_cycles, latency_min, latency_max, ack_delay);
@@ -916,6 +944,11 @@ module tb_fme_window #(
     end
     $display("reads checked: %0d full rows, %0d decimated columns, peak %0d bursts outstanding",
              full_reads, dec_reads, outstanding_peak);
+    $display("full-resolution requests held: %0d cycles", full_held);
+    if (full_busy && full_held == 0) begin
+      $error("the busy reader was never held");
+      error_count++;
+    end
     $display("error bursts: %0d injected, %0d reported", err_bursts, err_pulses);
     $display("bursts with one owner: %0d, %0d of them issued after the head left the picture",
              owned_bursts, late_bursts);
