@@ -44,7 +44,8 @@ job                        tasks           properties
                            routing,        in AW order with their lengths
                            writes
 ``fme_window_full_ring``   runs,           fill writes of the full-resolution
-                           rows            ring drain within a bound
+                           rows,           ring drain within a bound, and the
+                           search          motion search is never held
 ``fme_job_context``        epochs,         epoch check, refused descriptors,
                            binding         abort, configuration bound with the
                                            epoch, staged epoch never the
@@ -91,8 +92,9 @@ task                                    method              time (s)  result
 ``fme_fifo_depth3``                     pdr                 2         PASS
 ``fme_fifo_depth4``                     pdr                 2         PASS
 ``fme_skid``                            pdr                 0         PASS
-``fme_window_full_ring_runs``           pdr                 26        PASS
-``fme_window_full_ring_rows``           pdr                 9         PASS
+``fme_window_full_ring_runs``           pdr                 31        PASS
+``fme_window_full_ring_rows``           pdr                 4         PASS
+``fme_window_full_ring_search``         pdr                 12        PASS
 ``fme_job_context_epochs``              scorr, then pdr     29        PASS
 ``fme_job_context_binding``             k-induction, k = 3  4         PASS
 ``fme_job``                             k-induction, k = 8  4         PASS
@@ -201,16 +203,21 @@ Window cache
 ------------
 
 The full-resolution ring's write buffer drains its head word into its bank in
-any cycle that bank is not read, and reads never stall. The proof drives the
-ring's push and read ports freely and asserts that a held beat waits at most
-``WAIT_LIMIT`` cycles for a drain.
+any cycle that bank is not read. When the head word has lost its bank for 23
+cycles running (``FULL_DRAIN_WAIT``), the ring raises its hold for one cycle,
+and the window takes no read request in that cycle. The proof drives the
+ring's push and read ports freely, with no read in the cycle after a hold, and
+asserts that while beats are held no more than ``WAIT_LIMIT`` cycles in a row
+pass without a drain.
 
 ======  ================================================  ==========
 task    reads                                             wait limit
 ======  ================================================  ==========
-runs    any banks, at most 22 read cycles in a row        24
-rows    as runs, at most six neighbouring banks a read,   5
-        each read of a run one row below the last
+runs    any banks in any cycle                            26
+rows    at most six neighbouring banks a read, each read  5
+        of a run one row below the last
+search  as runs, at most 22 read cycles in a row, and     24
+        the hold is asserted never to rise
 ======  ================================================  ==========
 
 The proofs are about drains, not about the words drained, so the RAM wrappers
@@ -223,14 +230,15 @@ return, so the proofs cover the wrappers over every macro choice. The bank
 field of the head word, which steers the drain, is then free when the head
 loads, as it already was at the push.
 
-The refinement loads a patch as one run of 22 rows at one column with an idle
-cycle before the next run, so the runs task covers every pattern of the
-motion search, including a run clamped to the picture's top or bottom row,
-which repeats one row at one column. The rows task covers a run inside the
-picture, where the banks turn by two each row. Both limits are tight (one
-cycle less fails). A reader with no idle cycle, reading one row at one column
-for ever, holds the fill back without bound. The motion search never does
-this, and the interface specification does not rule it out.
+The runs task covers any reader, among them one with no idle cycle that reads
+one row at one column for ever. The refinement loads a patch as one run of 22
+rows at one column with an idle cycle before the next run, so the search task
+covers every pattern of the motion search, including a run clamped to the
+picture's top or bottom row, and proves that the motion search never meets
+the hold. The rows task covers a run inside the picture, where the banks turn
+by two each row. All three limits are tight (one cycle less fails). The
+assumption on the cycle after a hold is what the window's read pipeline
+provides, and the window twin checks it in simulation.
 
 Twins
 -----
@@ -247,10 +255,10 @@ checker                         bound to                    testbenches
 ``fme_window_full_ring_twin``   ``fme_window_full_ring``    window, top level
 ==============================  ==========================  ====================
 
-The window twin checks the wait limit of the runs task only while every run
-of reads in the wait was at most 22 cycles, so a testbench that reads longer
-runs does not trip it. The job twin follows each context's descriptors by POC
-and posts by context, so it checks order and abort done for every context.
+The window twin checks the wait limit of the runs task on every wait, that no
+read follows a hold, and that a hold comes only after a run of at least 23
+reads. The job twin follows each context's descriptors by POC and posts by
+context, so it checks order and abort done for every context.
 
 Limits
 ------
@@ -279,11 +287,9 @@ Limits
   generator varies.
 - ``fme_job`` is proved with one context only, and the order of completion
   entries is checked in simulation only.
-- A reader that reads the full-resolution ring without an idle cycle holds its
-  fill writes back without bound. The motion search leaves an idle cycle after
-  every 22 reads.
 - ``make formal`` runs no cover checks. The antecedents of the main
   assertions (a tracked burst and beat leaving, a pushed entry, abort done, a
   dispatch with the followed epoch, a refused descriptor retiring, a wait of
-  24 cycles) were each shown reachable by a bounded run that asserted their
-  negation and failed.
+  26 cycles, a hold of the ring's reader) were each shown reachable by a run
+  that asserted their negation and failed, a bounded run for most and a pdr
+  run for the ring's wait and hold.

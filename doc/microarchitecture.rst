@@ -83,13 +83,16 @@ saturated) once the co-located field is read or known unused. References
 that are not searched are reported ready. ``me_win_ctu_done`` moves the head
 to the next CTU.
 
-``me_win_full_req`` (``win_full_req_t``, with a valid) returns
+``me_win_full_req`` (``win_full_req_t``, valid/ready) returns
 ``win_full_row_t`` (70 samples from column ``x``, row ``y``, clamped to the
-picture) exactly ``WIN_FULL_LATENCY`` cycles later. ``me_win_dec_req``
-(``win_dec_req_t``) returns ``win_dec_column_t`` (23 decimated samples of
-column ``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` cycles
-later. Neither request ever stalls, so the window schedules its fill writes
-around them. One request of each kind may be made every cycle.
+picture) exactly ``WIN_FULL_LATENCY`` cycles after the cycle it is taken.
+``win_me_full_req_ready`` is a register. It drops for one cycle at a time,
+and only after a fill word has lost its bank to reads for 23 cycles running
+(see Landing and banks below), so a reader whose runs of requests are 22
+cycles or shorter never sees it low. ``me_win_dec_req`` (``win_dec_req_t``,
+with a valid) returns ``win_dec_column_t`` (23 decimated samples of column
+``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` cycles later
+and is never refused. One request of each kind may be made every cycle.
 
 Motion search to temporal classifier to decision
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -458,9 +461,11 @@ Window cache
 
 ``fme_window`` keeps picture-wide rings of reference rows, fills them ahead of
 the motion search from memory, and serves the search's row and column
-requests from them without ever stalling a request. Each reference has a
-full-resolution ring of 200 rows and a decimated ring of 48 rows (three tile
-rows). A co-located field reader keeps the vectors of the next CTUs.
+requests from them. A decimated request is never refused, and a
+full-resolution request only when a fill word has waited too long for its
+bank. Each reference has a full-resolution ring of 200 rows and a decimated
+ring of 48 rows (three tile rows). A co-located field reader keeps the vectors
+of the next CTUs.
 
 ==========================  ================================================
 module                      role
@@ -543,6 +548,19 @@ bank is not read. Because a read touches six consecutive banks and the
 mapping turns by two banks per row, reads running down a column leave every
 bank free within four rows.
 
+A reader can still keep one bank busy without end, for example by reading the
+same row, or rows four apart. Each ring therefore counts the cycles in a row
+in which its head word loses its bank to a read. On the 23rd such cycle
+(``FULL_DRAIN_WAIT``, one more than the refinement's run of 22 rows) the ring
+raises its hold, and ``win_me_full_req_ready`` is low in the next cycle for
+both references, which share the read pipeline. A read reaches the banks one
+cycle after its request, so the cycle after the hold has no read at all and
+the head word drains. While the write buffer holds words, at most 26 cycles
+in a row pass without a drain, whatever the reader does (Formal proofs,
+section Window cache). The refinement leaves an idle cycle after every run of
+22 rows and never meets the hold, and the top-level testbench fails a run in
+which the motion search is held.
+
 Decimated beats fill one of two tile registers per reference. A tile is then
 written as four groups of four rows, one word of four columns by four rows a
 group per cycle, into the bank of its ring slot and group. A group skips any
@@ -564,10 +582,11 @@ s2       rotate, shift by ``x mod 16``,        pick the column, order the rows,
 out      70-sample row register                column register
 =======  ====================================  ================================
 
-Both pipelines return data exactly three cycles after the request, as
-``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. Reads have priority over
-fills at every bank, which is why a read never stalls. Both references share
-one read pipeline of each kind, and ``ref_sel`` picks the ring.
+Both pipelines return data exactly three cycles after the request is taken,
+as ``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. Reads have priority
+over fills at every bank, and only the hold above refuses a read. Both
+references share one read pipeline of each kind, and ``ref_sel`` picks the
+ring.
 
 A burst with an error response gives one ``win_job_err`` pulse for its slot,
 the two clients taking turns when both report together. A slot is reported
@@ -757,8 +776,9 @@ start, from the register written in the start cycle.
 
 The motion search stalls only on the window's ready bits, on a CTU that is not
 yet open at the temporal classifier when a reference's refinement ends, and on
-an empty token register. Window and source reads have fixed latency and are
-never refused.
+an empty token register. Window and source reads have fixed latency. The
+window's hold of full-resolution reads is honoured (see Refinement), but the
+refinement's runs are too short to meet it.
 
 SAD engine
 ^^^^^^^^^^
@@ -816,10 +836,13 @@ step.
 
 For each step the load sequencer reads 22 reference rows (70 samples, or 22
 in the small build) from the window and 16 source rows from the source
-fetch into one of two patch banks. The compute sequencer runs the 49 offsets
-of the step, one a cycle, from the other bank. Banks alternate across steps
-and across jobs, so the next reference's first patch loads during the last
-step of the current one.
+fetch into one of two patch banks. The 22 row requests go out in consecutive
+cycles, and the sequencer is idle for at least one cycle before the next
+run. A row request that the window does not take is offered again in the next
+cycle, and its source row is read only with the taken request. The compute
+sequencer runs the 49 offsets of the step, one a cycle, from the other bank.
+Banks alternate across steps and across jobs, so the next reference's first
+patch loads during the last step of the current one.
 
 ``fme_motion_partition`` masks blocks outside the picture and turns each
 offset's block SADs into candidates for all 169 partitions. 16x16 types are

@@ -274,9 +274,6 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   active comes back after 255 or more further commits. A descriptor written
   with it before those commits then matches the later configuration instead of
   retiring with EPOCH_ERROR. Found by reasoning, not tested.
-- A reader of the full-resolution ring that never leaves an idle cycle holds
-  fill writes back without bound. The motion search always leaves one, which
-  the formal proof relies on.
 - Verilator, which builds the testbenches of `make coverage`, keeps the
   string variables of an inlined task in the module, so host threads of the
   top-level testbench that wait in one task at the same time share them. The
