@@ -64,25 +64,6 @@ Results
 
 The times were measured with ``make formal``, one task at a time on one core.
 
-task                           method              time (s)  result
-=============================  ==================  ========  ==========
-``fme_axi_manager_reads``      pdr                 7         PASS
-``fme_axi_manager_routing``    pdr                 3         PASS
-``fme_axi_manager_writes``     pdr                 180       PASS
-``fme_fifo_depth3``            pdr                 2         PASS
-``fme_fifo_depth4``            pdr                 2         PASS
-``fme_skid``                   pdr                 1         PASS
-``fme_window_full_ring_runs``  pdr                 16        PASS
-``fme_window_full_ring_rows``  pdr                 7         PASS
-``fme_job_context_epochs``     scorr, then pdr     14        PASS
-``fme_job_context_binding``    k-induction, k = 3  3         PASS
-``fme_job``                    k-induction, k = 8  5         PASS
-``fme_record_writer_bursts``   k-induction, k = 3  3         PASS
-``fme_record_writer_beats``    k-induction, k = 3  2         PASS
-``fme_record_writer_notify``   k-induction, k = 4  18        PASS
-``fme_record_writer_acks``     k-induction, k = 4  167       not proved
-=============================  ==================  ========  ==========
-=======
 ======================================  ==================  ========  ==========
 task                                    method              time (s)  result
 ======================================  ==================  ========  ==========
