@@ -242,7 +242,8 @@ module tb_fme;
   int full_reads_held = 0;
 
   always @(posedge clk) begin
-    if (dut.u_top.u_motion.me_win_full_req_valid && !dut.u_top.u_motion.win_me_full_req_ready)
+    if (rst_n && dut.u_top.core_rst_n && dut.u_top.u_motion.me_win_full_req_valid &&
+        !dut.u_top.u_motion.win_me_full_req_ready)
       full_reads_held++;
   end
 
