@@ -678,7 +678,7 @@ module tb_fme_window #(
     // A full-resolution request that the window holds is offered again until it is
     // taken. The busy reader reads one ring every cycle, rows four apart, so it keeps
     // the same six banks of that ring busy.
-    busy_ref = pick_ref(pic.ref_use);
+    busy_ref = full_busy ? pick_ref(pic.ref_use) : 0;
     for (int step = 0; step < ctu_cycles || full_refused; step++) begin
       read_t full;
       read_t column;
