@@ -274,6 +274,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   active comes back after 255 or more further commits. A descriptor written
   with it before those commits then matches the later configuration instead of
   retiring with EPOCH_ERROR. Found by reasoning, not tested.
+- The decimated ring has no read hold like the full-resolution ring's. Its
+  tile writes wait for cycles in which their bank is not read, so a decimated
+  reader that reads the same rows every cycle holds them back without bound.
+  The coarse search's read pattern was not checked against this. Found by
+  reasoning, not tested or proved.
 - Verilator, which builds the testbenches of `make coverage`, keeps the
   string variables of an inlined task in the module, so host threads of the
   top-level testbench that wait in one task at the same time share them. The
