@@ -73,9 +73,9 @@ task                                    method              time (s)  result
 ``fme_fifo_depth3``                     pdr                 2         PASS
 ``fme_fifo_depth4``                     pdr                 2         PASS
 ``fme_skid``                            pdr                 0         PASS
-``fme_window_full_ring_runs``           pdr                 31        PASS
-``fme_window_full_ring_rows``           pdr                 4         PASS
-``fme_window_full_ring_search``         pdr                 12        PASS
+``fme_window_full_ring_runs``           pdr                 41        PASS
+``fme_window_full_ring_rows``           pdr                 6         PASS
+``fme_window_full_ring_search``         pdr                 16        PASS
 ``fme_job_context_epochs``              scorr, then pdr     29        PASS
 ``fme_job_context_binding``             k-induction, k = 3  4         PASS
 ``fme_job``                             k-induction, k = 8  4         PASS
@@ -86,7 +86,7 @@ task                                    method              time (s)  result
 ``fme_record_writer_acks_bounded``      bounded, 40 cycles  62        PASS
 ======================================  ==================  ========  ==========
 
-``make formal`` ends with 15 passed, 0 failed and one known issue, the acks
+``make formal`` ends with 16 passed, 0 failed and one known issue, the acks
 task, which is stopped at its limit of 60 s. The run shared the machine with
 other jobs, so the times are a guide only.
 

@@ -839,10 +839,11 @@ in the small build) from the window and 16 source rows from the source
 fetch into one of two patch banks. The 22 row requests go out in consecutive
 cycles, and the sequencer is idle for at least one cycle before the next
 run. A row request that the window does not take is offered again in the next
-cycle, and its source row is read only with the taken request. The compute
-sequencer runs the 49 offsets of the step, one a cycle, from the other bank.
-Banks alternate across steps and across jobs, so the next reference's first
-patch loads during the last step of the current one.
+cycle. Its source row is read again with it, which rewrites the same samples
+and keeps ``win_me_full_req_ready`` off the path to the source fetch. The
+compute sequencer runs the 49 offsets of the step, one a cycle, from the other
+bank. Banks alternate across steps and across jobs, so the next reference's
+first patch loads during the last step of the current one.
 
 ``fme_motion_partition`` masks blocks outside the picture and turns each
 offset's block SADs into candidates for all 169 partitions. 16x16 types are

@@ -233,7 +233,9 @@ module fme_motion_refine
   assign me_win_full_req.y = job_origin_y_q + full_coord_t'({load_step_q.band, 4'b0}) +
       full_coord_t'(load_vector_y) - full_coord_t'(REFINE_RADIUS) + full_coord_t'(load_row_q);
 
-  assign me_sf_rd_en = load_take && (load_row_q < 5'(DEC_TILE));
+  // A held row reads its source row again, which keeps the window's ready off the path
+  // to the source fetch and rewrites the same samples.
+  assign me_sf_rd_en = load_active_q && (load_row_q < 5'(DEC_TILE));
   assign me_sf_rd_entry = job_entry_q;
   assign me_sf_rd_row = {load_step_q.band, load_row_q[3:0]};
 
