@@ -121,10 +121,10 @@ channel and a stalling notify port, unless the row says otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,020,179 cells, 1,017,145 um2, 227,445 flops | 688,140 cells, 477,126 um2, 159,063 flops | | `make synth` |
+| cells, area, flops | 1,016,526 cells, 1,016,961 um2, 227,457 flops | 689,243 cells, 477,170 um2, 159,075 flops | | `make synth` |
 | RAM macros, macro bits | 463 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,775,360 bits | 1,131 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,044,416 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +101.9 ps | +95.2 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +603.5 ps (analysis unit) | +558.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +76.3 ps | +122.6 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +606.3 ps (analysis unit) | +533.9 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 354 s | | | `.ci/run` |
 | `.ci/run` time on 8 cores, clean clone, empty HOME | 1,297 s | | at most 30 minutes | `.ci/run` |
@@ -226,12 +226,13 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   pass, run by hand once the layout check had failed.
   The motion search (about 520,000 cells) has had no layout attempt. So the
   full design has no layout and no routed-netlist equivalence proof.
-- Synthesis timing is an estimate before layout, with margins of 102 ps
-  (large, in the coarse search's lane-key reduction) and 95 ps (small, from
-  the refinement's load step into the window's row address). The worst path
+- Synthesis timing is an estimate before layout, with margins of 76 ps
+  (large, from the motion search's CTU register into its listed-vector
+  compare) and 123 ps (small, from the partition unit's valid stage into the
+  result words handed to the temporal classifier). The worst path
   of each unit is also timed on the synthesized netlist once the buffer trees
   that synthesis leaves to layout are built, but without wires or a clock
-  tree, so its margins (604 ps and 558 ps) are far wider than the estimate's.
+  tree, so its margins (606 ps and 534 ps) are far wider than the estimate's.
   `make synth` fails on a negative slack in either. The netlist as written,
   whose heavy nets have no buffers, misses by up to 16 ns and is not what
   layout times.
