@@ -248,7 +248,7 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
 # such as a lower utilization for a block whose pins set its size.
 PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_decision \
-                  fme_job
+                  fme_job fme_motion_sad_engine
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
@@ -266,6 +266,10 @@ PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/h
 # attempt, a wider halo across the pins of its 48 register-file macros and a larger
 # core, and the router still failed at those pins.
 PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
+# Each SAD engine registers its 5,120 sample inputs right at the ports, the decision
+# unit's case, so it takes the same second hold repair and larger core.
+PNR_FLOW_fme_motion_sad_engine ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) \
+                                  HOLD_BUFFER_PERCENT=60
 # The job unit is laid out at the small build's sizes, 4 contexts and pictures up to
 # 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
 # of one module, so the reduced unit holds every kind of logic of the full one.
