@@ -248,7 +248,7 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
 # such as a lower utilization for a block whose pins set its size.
 PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_decision \
-                  fme_job fme_motion_sad_engine
+                  fme_job fme_motion_sad_engine fme_motion_mv_line fme_motion_partition
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
@@ -274,6 +274,8 @@ PNR_FLOW_fme_motion_sad_engine ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn
 # 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
 # of one module, so the reduced unit holds every kind of logic of the full one.
 PNR_PARAMS_fme_job ?= CONTEXTS=4 MAX_WIDTH=1920 MAX_HEIGHT=1080
+PNR_PARAMS_fme_motion_coarse ?= ENGINES=4
+PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base
