@@ -248,7 +248,8 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
 # such as a lower utilization for a block whose pins set its size.
 PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_decision \
-                  fme_job fme_motion_sad_engine fme_motion_mv_line fme_motion_partition
+                  fme_job fme_motion_sad_engine fme_motion_mv_line fme_motion_partition \
+                  fme_motion_coarse
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
@@ -274,6 +275,12 @@ PNR_FLOW_fme_motion_sad_engine ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn
 # 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
 # of one module, so the reduced unit holds every kind of logic of the full one.
 PNR_PARAMS_fme_job ?= CONTEXTS=4 MAX_WIDTH=1920 MAX_HEIGHT=1080
+# The coarse search drives the reference tiles of all four engines, 15,984 pins in all,
+# which need about twice the perimeter of a core at the common utilization. Its pins
+# therefore take a second pair of layers in a larger core, and its tile register behind
+# 2,560 input ports takes the SAD engine's hold repair.
+PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=25 \
+                              POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60
 PNR_PARAMS_fme_motion_coarse ?= ENGINES=4
 PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
 PNR_BLOCK      ?=
