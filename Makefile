@@ -249,7 +249,7 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # such as a lower utilization for a block whose pins set its size.
 PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_decision \
                   fme_job fme_motion_sad_engine fme_motion_mv_line fme_motion_partition \
-                  fme_motion_coarse
+                  fme_motion_coarse fme_motion_refine
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
@@ -267,22 +267,37 @@ PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/h
 # attempt, a wider halo across the pins of its 48 register-file macros and a larger
 # core, and the router still failed at those pins.
 PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
-# Each SAD engine registers its 5,120 sample inputs right at the ports, the decision
-# unit's case, so it takes the same second hold repair and larger core.
-PNR_FLOW_fme_motion_sad_engine ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) \
-                                  HOLD_BUFFER_PERCENT=60
 # The job unit is laid out at the small build's sizes, 4 contexts and pictures up to
 # 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
 # of one module, so the reduced unit holds every kind of logic of the full one.
 PNR_PARAMS_fme_job ?= CONTEXTS=4 MAX_WIDTH=1920 MAX_HEIGHT=1080
+# The motion search is laid out unit by unit at the large build's parameters, because
+# whole it is about 520,000 cells, and with one engine it builds a different coarse pick
+# and refinement patch. The SAD engine stands for its four copies, and the partition unit
+# is laid out alone as well as inside the refinement. The motion search's own sequencer,
+# result handoff and engine input select are not laid out.
+PNR_PARAMS_fme_motion_coarse ?= ENGINES=4
+PNR_PARAMS_fme_motion_refine ?= ENGINES=4
+PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
+# Each SAD engine registers its 5,120 sample inputs right at the ports, the decision
+# unit's case, so it takes the same second hold repair and larger core.
+PNR_FLOW_fme_motion_sad_engine ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) \
+                                  HOLD_BUFFER_PERCENT=60
 # The coarse search drives the reference tiles of all four engines, 15,984 pins in all,
 # which need about twice the perimeter of a core at the common utilization. Its pins
 # therefore take a second pair of layers in a larger core, and its tile register behind
 # 2,560 input ports takes the SAD engine's hold repair.
 PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=25 \
                               POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60
-PNR_PARAMS_fme_motion_coarse ?= ENGINES=4
-PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
+# The refinement drives the reference and source tiles of all four engines, 29,670
+# pins, and loads its patch and source banks straight from its row ports, so it takes
+# the coarse search's pin layers and the second hold repair.
+PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
+                              POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60
+# The refinement's window request reads its predictor arrays at index 3 once the last
+# step is loaded, while the request is not valid. The reference gives x there, which the
+# proof lets stand for any value.
+PNR_EQ_X_fme_motion_refine ?= dont_care
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base
