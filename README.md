@@ -160,6 +160,11 @@ slow (WC) and fast (BC) corners of ASAP7:
 | fme_direction | 131,193 | 17,788 um2 | 517.2 / 77.3 ps | 1,343.6 / 29.3 ps | 0 | proved |
 | fme_decision | 38,629 | 5,160 um2 | 546.1 / 75.4 ps | 1,549.9 / 26.0 ps | 0 | proved |
 | fme_job, 4 contexts, up to 1920x1080 | 113,883 | 15,991 um2 | 1,158.3 / 78.1 ps | 1,530.6 / 33.7 ps | 0 | proved |
+| fme_motion_sad_engine, one of 4 | 72,217 | 7,844 um2 | 1,374.5 / 72.3 ps | 2,103.8 / 34.6 ps | 0 | proved |
+| fme_motion_coarse, 4 engines | 65,656 | 6,855 um2 | 699.8 / 85.6 ps | 1,820.9 / 33.4 ps | 0 | proved |
+| fme_motion_refine, 4 engines | 567,330 | 64,987 um2 | 645.8 / 94.6 ps | 1,675.6 / 21.3 ps | 0 | proved |
+| fme_motion_partition | 116,639 | 14,809 um2 | 841.8 / 95.8 ps | 1,512.2 / 27.0 ps | 0 | proved |
+| fme_motion_mv_line, up to 3840 wide | 12,274 | 2,373 um2 | 2,141.0 / 49.1 ps | 2,286.2 / 20.6 ps | 0 | proved |
 
 Every net of these units is routed. The direction analyzer holds 14 macros
 (fakeregfile_32x46), the decision unit 2 (fakeregfile_128x64) and the job unit
@@ -187,6 +192,52 @@ reduced unit holds every kind of logic of the full one. At 78,964 cells after
 synthesis it is still past the limit, and the flow took it whole, with about
 25,000 hold buffers from the flow's own repair. Fewer contexts were not tried.
 
+The motion search is laid out unit by unit at the large build's parameters,
+because whole it holds about 520,000 cells after synthesis. A smaller build
+does not serve. With one engine and pictures up to 1920x1080 it still holds
+247,711 cells, and one engine builds a different coarse pick and a narrower
+refinement patch than four, so it lacks logic of the large build. The SAD
+engine stands for its four identical copies. The refinement contains the
+partition unit, which was laid out alone first and stays in `PNR_BLOCKS`.
+The motion search's own logic (the CTU sequencer, the token and tile
+registers, predictor selection, the result handoff and the select of engine
+inputs between the coarse search and the refinement) is not laid out. The
+vector line buffer holds 13 macros (fakeram7_64x25), and the partition unit
+and the refinement 4 each (fakeregfile_64x64). Each of these units has its own
+`make pnr` run, but the vector line buffer and the partition unit share one.
+The hold buffers below are those of the flow's repair and of the second repair
+together.
+
+| unit | cells after synthesis | pins | hold buffers | clock tree at WC |
+| --- | --- | --- | --- | --- |
+| fme_motion_sad_engine | 35,258 | 5,219 | 28,499 | 206 to 210 ps |
+| fme_motion_coarse | 31,881 | 15,984 | 19,776 | 216 to 220 ps |
+| fme_motion_refine | 320,431 | 29,670 | 162,215 | 424 to 441 ps |
+| fme_motion_partition | 74,016 | 7,765 | 17,860 | 208 to 271 ps |
+| fme_motion_mv_line | 5,754 | 1,551 | 1,704 | 147 to 161 ps |
+
+The SAD engine registers its 5,120 sample inputs right at its ports. With the
+common config it missed hold by 45.1 ps at WC, after the flow's hold repair
+stopped at its limit of 8,525 buffers, so it passed at its second attempt with
+the decision unit's settings. The coarse search's first attempt stopped at pin
+placement, because its pins need a die perimeter of 767 um and the common
+utilization gave 404 um. Its second attempt, which passed, places the pins on
+M6 and M7 as well as M4 and M5, in a core sized for 25% utilization, and takes
+the second hold repair for the tile register behind its input ports. The
+refinement was laid out at its first attempt with the coarse search's pin
+layers and hold repair, in a core sized for 40% utilization. Its clock tree is
+long, and hold buffers make up more than a quarter of its cells. The
+vector line buffer and the partition unit passed with the common config at
+their first attempt.
+
+The refinement's window request reads a predictor array at index 3, past its
+end, once the last step of a job is loaded, while the request is not valid.
+The reference gives x there, so the refinement's proof lets an x of the
+reference stand for any value (`PNR_EQ_X_fme_motion_refine`). Without that
+setting the check gave no answer after 24 minutes, with the request's address
+bits as the points that differ. The proof with it was run on the routed
+netlist of that same layout and passed.
+
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
 (1,020,179 cells and its 463 RAM macros) in the event simulator from unknown
 register values: every record matched the model, and every control output was
@@ -212,8 +263,12 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   527.5 ps at BC and setup by 43.3 ps at WC, after the flow's hold repair had
   inserted 14,688 buffers and reported that it could not repair every hold
   check. It has had no second attempt. The motion search (about 520,000 cells)
-  has had no layout attempt. So the full design has no layout and no
-  routed-netlist equivalence proof.
+  is laid out unit by unit at the large build's parameters, and its SAD
+  engine, coarse search, refinement, partition unit and vector line buffer
+  pass, the refinement's proof with an x of the reference standing for any
+  value. Its own sequencer, result handoff and engine input select are not
+  laid out, and its units are not laid out together. So the full design has
+  no layout and no routed-netlist equivalence proof.
 - Synthesis timing is an estimate before layout, with margins of 102 ps
   (large, in the coarse search's lane-key reduction) and 95 ps (small, from
   the refinement's load step into the window's row address). The worst path
