@@ -235,8 +235,9 @@ end, once the last step of a job is loaded, while the request is not valid.
 The reference gives x there, so the refinement's proof lets an x of the
 reference stand for any value (`PNR_EQ_X_fme_motion_refine`). Without that
 setting the check gave no answer after 24 minutes, with the request's address
-bits as the points that differ. The proof with it was run on the routed
-netlist of that same layout and passed.
+bits as the points that differ. A second `make pnr` run with the setting
+(`PNR_BLOCKS=fme_motion_refine`, 30 minutes on 3 threads) gave the same
+layout figures, and its proof passed.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
 (1,020,179 cells and its 463 RAM macros) in the event simulator from unknown
