@@ -193,20 +193,23 @@ synthesis it is still past the limit, and the flow took it whole, with about
 25,000 hold buffers from the flow's own repair. Fewer contexts were not tried.
 
 The motion search is laid out unit by unit at the large build's parameters,
-because whole it holds about 520,000 cells after synthesis. A smaller build
-does not serve. With one engine and pictures up to 1920x1080 it still holds
-247,711 cells, and one engine builds a different coarse pick and a narrower
-refinement patch than four, so it lacks logic of the large build. The SAD
-engine stands for its four identical copies. The refinement contains the
-partition unit, which was laid out alone first and stays in `PNR_BLOCKS`.
-The motion search's own logic (the CTU sequencer, the token and tile
-registers, predictor selection, the result handoff and the select of engine
-inputs between the coarse search and the refinement) is not laid out. The
-vector line buffer holds 13 macros (fakeram7_64x25), and the partition unit
-and the refinement 4 each (fakeregfile_64x64). Each of these units has its own
-`make pnr` run, but the vector line buffer and the partition unit share one.
-The hold buffers below are those of the flow's repair and of the second repair
-together.
+because whole it holds 521,730 cells after synthesis (`make synth-unit
+TOP=fme_motion`, with the files of rtl/motion, rtl/common and the package). A
+smaller build does not serve. With one engine and pictures up to 1920x1080 it
+still holds 247,711 cells (the same target with those parameters), and one
+engine builds a different coarse pick and a narrower refinement patch than
+four, so it lacks logic of the large build. The SAD engine stands for its four
+identical copies. The refinement contains the partition unit, which was laid
+out alone first and stays in `PNR_BLOCKS`. The motion search's own logic (the
+CTU sequencer, the token and tile registers, predictor selection, the result
+handoff and the select of engine inputs between the coarse search and the
+refinement) is not laid out. It comes to about 22,600 cells, the whole unit's
+count less those of its units synthesized alone, with the engine counted four
+times. The vector line buffer holds 13 macros (fakeram7_64x25), and the
+partition unit and the refinement 4 each (fakeregfile_64x64). Each of these
+units has its own `make pnr` run, but the vector line buffer and the partition
+unit share one. The hold buffers below are those of the flow's repair and of
+the second repair together.
 
 | unit | cells after synthesis | pins | hold buffers | clock tree at WC |
 | --- | --- | --- | --- | --- |
