@@ -304,10 +304,6 @@ PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILI
 # the coarse search's pin layers and the second hold repair.
 PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
                               POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60
-# The refinement's window request reads its predictor arrays at index 3 once the last
-# step is loaded, while the request is not valid. The reference gives x there, which the
-# proof lets stand for any value.
-PNR_EQ_X_fme_motion_refine ?= dont_care
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base

@@ -238,14 +238,17 @@ module tb_fme;
   );
 
   // The window holds only readers that outlast a refinement run, so the motion search
-  // must never see a hold.
+  // must never see a hold. The netlist keeps none of these names, so the gate-level run
+  // leaves the count out.
   int full_reads_held = 0;
 
+`ifndef FME_NETLIST
   always @(posedge clk) begin
     if (rst_n && dut.u_top.core_rst_n && dut.u_top.u_motion.me_win_full_req_valid &&
         !dut.u_top.u_motion.win_me_full_req_ready)
       full_reads_held++;
   end
+`endif
 
   // pictures, keyed by "ctx:poc"
   typedef struct {

@@ -213,9 +213,11 @@ module fme_motion_refine
         load_active_q <= 1'b0;
         load_row_q    <= '0;
         load_bank_q   <= !load_bank_q;
-        load_step_q   <= load_step_next;
+        // stay on the last step, so the request never indexes a predictor past the job's
         if (load_step_last) begin
           load_finished_q <= 1'b1;
+        end else begin
+          load_step_q <= load_step_next;
         end
       end else begin
         load_row_q <= load_row_q + 5'd1;

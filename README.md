@@ -233,14 +233,13 @@ long, and hold buffers make up more than a quarter of its cells. The
 vector line buffer and the partition unit passed with the common config at
 their first attempt.
 
-The refinement's window request reads a predictor array at index 3, past its
-end, once the last step of a job is loaded, while the request is not valid.
-The reference gives x there, so the refinement's proof lets an x of the
-reference stand for any value (`PNR_EQ_X_fme_motion_refine`). Without that
-setting the check gave no answer after 24 minutes, with the request's address
-bits as the points that differ. A second `make pnr` run with the setting
-(`PNR_BLOCKS=fme_motion_refine`, 30 minutes on 3 threads) gave the same
-layout figures, and its proof passed.
+The refinement's first run gave no answer in the equivalence check after 24
+minutes, with the window request's address bits as the points that differ.
+Once the last step of a job was loaded, the request read the predictor
+arrays at index 3, past their end, while it was not valid, so the reference
+held an x there. The load sequencer now stays on the job's last step, and the
+refinement's figures above come from `make pnr PNR_BLOCKS=fme_motion_refine`
+on that RTL, whose proof takes no x as any value.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
 (1,020,179 cells and its 463 RAM macros) in the event simulator from unknown
