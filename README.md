@@ -121,10 +121,10 @@ channel and a stalling notify port, unless the row says otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,016,526 cells, 1,016,961 um2, 227,457 flops | 689,243 cells, 477,170 um2, 159,075 flops | | `make synth` |
+| cells, area, flops | 1,016,714 cells, 1,016,972 um2, 227,457 flops | 690,248 cells, 477,291 um2, 159,075 flops | | `make synth` |
 | RAM macros, macro bits | 463 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,775,360 bits | 1,131 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,044,416 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +76.3 ps | +122.6 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +606.3 ps (analysis unit) | +533.9 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +42.4 ps | +68.5 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +522.5 ps (analysis unit) | +582.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores | 354 s | | | `.ci/run` |
 | `.ci/run` time on 8 cores, clean clone, empty HOME | 1,297 s | | at most 30 minutes | `.ci/run` |
@@ -242,7 +242,7 @@ refinement's figures above come from `make pnr PNR_BLOCKS=fme_motion_refine`
 on that RTL, whose proof takes no x as any value.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-(1,020,179 cells and its 463 RAM macros) in the event simulator from unknown
+(1,016,714 cells and its 463 RAM macros) in the event simulator from unknown
 register values: every record matched the model, and every control output was
 known from reset on.
 
@@ -284,13 +284,15 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   handoff and engine input select (about 22,600 cells) are not laid out, and
   its units are not laid out together. So the full design has no layout and
   no routed-netlist equivalence proof.
-- Synthesis timing is an estimate before layout, with margins of 76 ps
-  (large, from the motion search's CTU register into its listed-vector
-  compare) and 123 ps (small, from the partition unit's valid stage into the
-  result words handed to the temporal classifier). The worst path
+- Synthesis timing is an estimate before layout, with margins of 42 ps
+  (large, from the direction analyzer's Sobel magnitude into its bin sums)
+  and 69 ps (small, from the refinement's load step into the window's row
+  base). The estimate moves by tens of picoseconds with changes elsewhere in
+  the design: the large build's margin was 102 ps before the last two changes,
+  neither of which touched the direction analyzer. The worst path
   of each unit is also timed on the synthesized netlist once the buffer trees
   that synthesis leaves to layout are built, but without wires or a clock
-  tree, so its margins (606 ps and 534 ps) are far wider than the estimate's.
+  tree, so its margins (522 ps and 582 ps) are far wider than the estimate's.
   `make synth` fails on a negative slack in either. The netlist as written,
   whose heavy nets have no buffers, misses by up to 16 ns and is not what
   layout times.
