@@ -158,6 +158,7 @@ module fme_top
   win_full_req_t                                          me_win_full_req;
   win_full_row_t                                          win_me_full_row;
   logic                                                   me_win_dec_req_valid;
+  logic                                                   win_me_dec_req_ready;
   win_dec_req_t                                           me_win_dec_req;
   win_dec_column_t                                        win_me_dec_column;
 
@@ -452,6 +453,7 @@ module fme_top
       .me_win_full_req       (me_win_full_req),
       .win_me_full_row       (win_me_full_row),
       .me_win_dec_req_valid  (me_win_dec_req_valid),
+      .win_me_dec_req_ready  (win_me_dec_req_ready),
       .me_win_dec_req        (me_win_dec_req),
       .win_me_dec_column     (win_me_dec_column),
       .win_rd_full_req_valid (rd_req_valid[RD_CLIENT_WINDOW_FULL]),
@@ -510,6 +512,7 @@ module fme_top
       .me_win_full_req      (me_win_full_req),
       .win_me_full_row      (win_me_full_row),
       .me_win_dec_req_valid (me_win_dec_req_valid),
+      .win_me_dec_req_ready (win_me_dec_req_ready),
       .me_win_dec_req       (me_win_dec_req),
       .win_me_dec_column    (win_me_dec_column),
       .me_tc_open_valid     (me_tc_open_valid),

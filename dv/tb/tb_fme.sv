@@ -237,16 +237,20 @@ module tb_fme;
     .m_axi_wready (m_axi_wready)
   );
 
-  // The window holds only readers that outlast a refinement run, so the motion search
-  // must never see a hold. The netlist keeps none of these names, so the gate-level run
-  // leaves the count out.
+  // The window holds only readers that outlast a refinement run or a coarse search, so the
+  // motion search must never see a hold. The netlist keeps none of these names, so the
+  // gate-level run leaves the counts out.
   int full_reads_held = 0;
+  int dec_reads_held = 0;
 
 `ifndef FME_NETLIST
   always @(posedge clk) begin
     if (rst_n && dut.u_top.core_rst_n && dut.u_top.u_motion.me_win_full_req_valid &&
         !dut.u_top.u_motion.win_me_full_req_ready)
       full_reads_held++;
+    if (rst_n && dut.u_top.core_rst_n && dut.u_top.u_motion.me_win_dec_req_valid &&
+        !dut.u_top.u_motion.win_me_dec_req_ready)
+      dec_reads_held++;
   end
 `endif
 
@@ -1382,6 +1386,7 @@ module tb_fme;
     end
     check(mismatches == 0, $sformatf("end of run: %0d of %0d expected beats differ", mismatches, expected.size()));
     check(full_reads_held == 0, $sformatf("end of run: %0d full-resolution reads held by the window", full_reads_held));
+    check(dec_reads_held == 0, $sformatf("end of run: %0d decimated reads held by the window", dec_reads_held));
     if (undefined_records > 0)
       $display("note: %0d records rest on the data of a failed read and were not compared", undefined_records);
     if (skipped > 0)

@@ -28,3 +28,4 @@ rtl/checkers/fme_record_writer_twin.sv
 rtl/checkers/fme_job_twin.sv
 rtl/checkers/fme_job_context_twin.sv
 rtl/checkers/fme_window_full_ring_twin.sv
+rtl/checkers/fme_window_dec_ring_twin.sv

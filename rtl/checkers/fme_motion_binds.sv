@@ -15,6 +15,7 @@ bind fme_motion fme_motion_checker u_fme_motion_checker (
     .win_me_full_req_ready(win_me_full_req_ready),
     .me_win_full_req      (me_win_full_req),
     .me_win_dec_req_valid (me_win_dec_req_valid),
+    .win_me_dec_req_ready (win_me_dec_req_ready),
     .me_win_dec_req       (me_win_dec_req),
     .me_tc_open_valid     (me_tc_open_valid),
     .tc_me_open_ready     (tc_me_open_ready),

@@ -17,6 +17,7 @@ module fme_motion_checker
     input logic                           win_me_full_req_ready,
     input win_full_req_t                  me_win_full_req,
     input logic                           me_win_dec_req_valid,
+    input logic                           win_me_dec_req_ready,
     input win_dec_req_t                   me_win_dec_req,
     input logic                           me_tc_open_valid,
     input logic                           tc_me_open_ready,
@@ -52,7 +53,8 @@ module fme_motion_checker
     end else begin
       checker_reads_q <= {
         checker_reads_q[READ_LATENCY-2:0],
-        (me_win_full_req_valid && win_me_full_req_ready) || me_win_dec_req_valid
+        (me_win_full_req_valid && win_me_full_req_ready) ||
+            (me_win_dec_req_valid && win_me_dec_req_ready)
       };
     end
   end
@@ -114,6 +116,11 @@ module fme_motion_checker
   assert property (me_win_full_req_valid && !win_me_full_req_ready |=>
                    me_win_full_req_valid && $stable(me_win_full_req))
   else $error("motion: full read changed while held");
+
+  motion_dec_stable_a :
+  assert property (me_win_dec_req_valid && !win_me_dec_req_ready |=>
+                   me_win_dec_req_valid && $stable(me_win_dec_req))
+  else $error("motion: decimated read changed while held");
 
   motion_write_known_a :
   assert property (me_tc_write_valid |-> !$isunknown(

@@ -33,6 +33,7 @@ module fme_motion
     output win_full_req_t                                      me_win_full_req,
     input  win_full_row_t                                      win_me_full_row,
     output logic                                               me_win_dec_req_valid,
+    input  logic                                               win_me_dec_req_ready,
     output win_dec_req_t                                       me_win_dec_req,
     input  win_dec_column_t                                    win_me_dec_column,
     output logic                                               me_tc_open_valid,
@@ -451,6 +452,7 @@ module fme_motion
       .coarse_engine_column_mask(coarse_engine_column_mask),
       .engine_coarse_sad        (engine_out_sad),
       .me_win_dec_req_valid     (me_win_dec_req_valid),
+      .win_me_dec_req_ready     (win_me_dec_req_ready),
       .me_win_dec_req           (me_win_dec_req),
       .win_me_dec_column        (win_me_dec_column)
   );

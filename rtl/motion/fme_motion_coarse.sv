@@ -29,6 +29,7 @@ module fme_motion_coarse
     output logic [DEC_TILE-1:0] coarse_engine_column_mask,
     input logic [ENGINES-1:0][3:0][BLOCK_SAD_W-1:0] engine_coarse_sad,
     output logic me_win_dec_req_valid,
+    input logic win_me_dec_req_ready,
     output win_dec_req_t me_win_dec_req,
     input win_dec_column_t win_me_dec_column
 );
@@ -97,6 +98,7 @@ module fme_motion_coarse
   mv_component_t [REF_COUNT-1:0] scan_anchor_x_q;
   mv_component_t [REF_COUNT-1:0] scan_anchor_y_q;
   logic scan_issue;
+  logic scan_step;
   logic scan_idle;
   logic scan_pass_last;
   logic scan_column_last;
@@ -165,6 +167,7 @@ module fme_motion_coarse
   assign scan_request_x = scan_origin_x_q + dec_coord_t'(scan_dx) +
       (scan_reverse ? dec_coord_t'(0) : dec_coord_t'(DEC_TILE - 1));
   assign scan_issue = scan_active_q && (scan_gap_q == 2'd0);
+  assign scan_step = scan_issue && (win_me_dec_req_ready || scan_turn);
   assign scan_idle = !scan_active_q && (scan_gap_q == 2'd0);
   assign scan_column_last = scan_column_q == scan_columns_q;
   assign scan_pass_last = scan_pass_q == scan_passes_q;
@@ -182,7 +185,7 @@ module fme_motion_coarse
       scan_gap_q    <= '0;
     end else if (scan_gap_q != 2'd0) begin
       scan_gap_q <= scan_gap_q - 2'd1;
-    end else if (scan_active_q) begin
+    end else if (scan_step) begin
       // One engine walks the lanes of a column in turn, so the next column waits. The gap
       // after the last column also holds off the next search, whose first column would
       // otherwise land in the register before the last lanes are launched.
@@ -249,7 +252,7 @@ module fme_motion_coarse
     if (!rst_n) begin
       column_valid_q <= '0;
     end else begin
-      column_valid_q <= {column_valid_q[WIN_DEC_LATENCY-2:0], scan_issue};
+      column_valid_q <= {column_valid_q[WIN_DEC_LATENCY-2:0], scan_step};
     end
   end
 

@@ -22,6 +22,7 @@ module fme_window
     input  win_full_req_t                                     me_win_full_req,
     output win_full_row_t                                     win_me_full_row,
     input  logic                                              me_win_dec_req_valid,
+    output logic                                              win_me_dec_req_ready,
     input  win_dec_req_t                                      me_win_dec_req,
     output win_dec_column_t                                   win_me_dec_column,
     output logic                                              win_rd_full_req_valid,
@@ -164,6 +165,7 @@ module fme_window
   fill_burst_t [DEC_CLIENTS-1:0] dec_walk_burst;
   logic [REF_COUNT-1:0] dec_tile_done;
   logic [REF_COUNT-1:0] dec_item_landed;
+  logic [REF_COUNT-1:0] dec_read_hold;
   fill_pos_t [REF_COUNT-1:0] dec_landed;
 
   for (genvar ref_index = 0; ref_index < REF_COUNT; ref_index++) begin : g_walk
@@ -383,12 +385,14 @@ module fme_window
         .ring_rd_data(dec_read_data[ref_index]),
         .ring_room(dec_tile_room[ref_index]),
         .ring_tile_done(dec_tile_done[ref_index]),
-        .ring_item_landed(dec_item_landed[ref_index])
+        .ring_item_landed(dec_item_landed[ref_index]),
+        .ring_read_hold(dec_read_hold[ref_index])
     );
   end
 
-  // both references share the read pipeline, so either ring's hold stops it
+  // both references share each read pipeline, so either ring's hold stops it
   assign win_me_full_req_ready = !(|full_read_hold);
+  assign win_me_dec_req_ready  = !(|dec_read_hold);
 
   fme_window_full_read #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -410,7 +414,7 @@ module fme_window
       .rst_n(rst_n),
       .pic_width(head_width_q),
       .pic_height(head_height_q),
-      .me_win_dec_req_valid(me_win_dec_req_valid),
+      .me_win_dec_req_valid(me_win_dec_req_valid && win_me_dec_req_ready),
       .me_win_dec_req(me_win_dec_req),
       .read_en(dec_read_en),
       .read_addr(dec_read_addr),

@@ -18,13 +18,15 @@ module fme_window_dec_ring
     output word_t       [ DEC_BANKS-1:0] ring_rd_data,
     output logic                         ring_room,
     output logic                         ring_tile_done,
-    output logic                         ring_item_landed
+    output logic                         ring_item_landed,
+    output logic                         ring_read_hold
 );
 
   localparam int BANK_DEPTH = MAX_WIDTH / WORD_SAMPLES;
   localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int TILE_BEATS = DEC_TILE;
   localparam int GROUPS = DEC_TILE / DEC_GROUP_ROWS;
+  localparam int StallWidth = $clog2(DEC_DRAIN_WAIT);
 
   typedef struct packed {
     logic [1:0] pos;
@@ -45,6 +47,10 @@ module fme_window_dec_ring
   logic [GROUPS-1:0] group_left;
   logic [GROUPS-1:0][DEC_BANK_W-1:0] group_bank;
   word_t [GROUPS-1:0] group_word;
+  logic tile_stall;
+  logic tile_stall_limit;
+  logic [StallWidth-1:0] tile_stall_q;
+  logic read_hold_q;
 
   // beats of one burst fill one tile entry in order
   always_ff @(posedge clk) begin
@@ -119,6 +125,28 @@ module fme_window_dec_ring
       end
     end
   end
+
+  // A ready tile that writes no group has lost every bank it still needs to the reader.
+  // Hold the reader for one cycle after DEC_DRAIN_WAIT such cycles running. A read takes the
+  // banks one cycle after its request, so every group writes in the cycle after the hold.
+  assign tile_stall = tile_ready && (group_write == '0);
+  assign tile_stall_limit = (tile_stall_q == StallWidth'(DEC_DRAIN_WAIT - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_stall_q <= '0;
+      read_hold_q  <= 1'b0;
+    end else begin
+      read_hold_q <= tile_stall && tile_stall_limit;
+      if (!tile_stall || tile_stall_limit) begin
+        tile_stall_q <= '0;
+      end else begin
+        tile_stall_q <= tile_stall_q + 1'b1;
+      end
+    end
+  end
+
+  assign ring_read_hold = read_hold_q;
 
   // banks
   for (genvar bank = 0; bank < DEC_BANKS; bank++) begin : g_bank

@@ -43,6 +43,13 @@ package fme_window_pkg;
   localparam int DEC_TILE_SLOTS = 3;
   localparam int DEC_BUFFER_TILES = 2;
 
+  // The decimated reader is held for one cycle once a tile has written nothing for this many
+  // cycles running. The coarse search reads one ring at most 270 cycles without a break, in
+  // nine back-to-back passes of 30 columns at a range below 8 decimated columns, so the
+  // search itself is never held.
+  localparam int DEC_DRAIN_WAIT =
+      (RANGE_Y_MAX / 8 + 1) * (2 * (DEC_TILE / 2 - 1) + DEC_TILE) + 1;
+
   // fill order reach, in CTU columns either side
   localparam int FULL_GATE_REACH = 3;
   localparam int DEC_GATE_REACH = 2;

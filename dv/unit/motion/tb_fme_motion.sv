@@ -74,6 +74,7 @@ module tb_fme_motion;
   win_full_req_t me_win_full_req;
   win_full_row_t win_me_full_row;
   logic me_win_dec_req_valid;
+  logic win_me_dec_req_ready;
   win_dec_req_t me_win_dec_req;
   win_dec_column_t win_me_dec_column;
   logic me_tc_open_valid;
@@ -109,6 +110,7 @@ module tb_fme_motion;
       .me_win_full_req      (me_win_full_req),
       .win_me_full_row      (win_me_full_row),
       .me_win_dec_req_valid (me_win_dec_req_valid),
+      .win_me_dec_req_ready (win_me_dec_req_ready),
       .me_win_dec_req       (me_win_dec_req),
       .win_me_dec_column    (win_me_dec_column),
       .me_tc_open_valid     (me_tc_open_valid),
@@ -523,6 +525,8 @@ module tb_fme_motion;
   int ready_delay[5];
   bit full_hold_random = 1'b0;
   int full_held = 0;
+  bit dec_hold_random = 1'b0;
+  int dec_held = 0;
 
   always @(posedge clk) begin
     win_full_req_t request;
@@ -553,7 +557,11 @@ module tb_fme_motion;
     end
     full_pipe_valid[0] <= me_win_full_req_valid && win_me_full_req_ready;
     full_pipe_req[0] <= me_win_full_req;
-    dec_pipe_valid[0] <= me_win_dec_req_valid;
+    win_me_dec_req_ready <= !dec_hold_random || ($urandom_range(0, 3) != 0);
+    if (me_win_dec_req_valid && !win_me_dec_req_ready) begin
+      dec_held++;
+    end
+    dec_pipe_valid[0] <= me_win_dec_req_valid && win_me_dec_req_ready;
     dec_pipe_req[0] <= me_win_dec_req;
     for (int s = 1; s < WIN_FULL_LATENCY - 1; s++) begin
       full_pipe_valid[s] <= full_pipe_valid[s-1];
@@ -1007,6 +1015,10 @@ module tb_fme_motion;
       $display("ERROR full-resolution reads held %0d cycles with the hold off", full_held);
       errors++;
     end
+    if (dec_held != 0) begin
+      $display("ERROR decimated reads held %0d cycles with the hold off", dec_held);
+      errors++;
+    end
 
     // the window holds a quarter of the full-resolution reads
     full_hold_random = 1'b1;
@@ -1021,6 +1033,23 @@ module tb_fme_motion;
     $display("full-resolution reads held: %0d cycles", full_held);
     if (full_held == 0) begin
       $display("ERROR no full-resolution read was held");
+      errors++;
+    end
+
+    // the window holds a quarter of the decimated reads
+    full_hold_random = 1'b0;
+    dec_hold_random  = 1'b1;
+    foreach (cases[k]) begin
+      if (cases[k].name inside {"full_range", "ragged_edges", "bottom_row", "random_range_3"}) begin
+        case_t held_case;
+        held_case = cases[k];
+        held_case.name = {"dec_held_", cases[k].name};
+        run_case(held_case, k % SLOT_COUNT);
+      end
+    end
+    $display("decimated reads held: %0d cycles", dec_held);
+    if (dec_held == 0) begin
+      $display("ERROR no decimated read was held");
       errors++;
     end
 

@@ -22,7 +22,8 @@ SLANG     ?= slang
 # widest: pictures as wide as the build allows, one of them with a part-filled last column.
 # dependency_errors: late write acknowledgements and read errors together.
 # full_busy: a full-resolution read every cycle on the same six banks, which the window
-# must hold now and then for its fills.
+# must hold now and then for its fills. dec_busy: the same with a decimated read every
+# cycle on the same seven banks.
 RUNS := \
   mixed_small:1:+ctu_cycles=200 \
   mixed_random_latency:2:+ctu_cycles=300+latency_min=20+latency_max=400+ready_percent=40 \
@@ -37,7 +38,9 @@ RUNS := \
   widest_large:11:+ctu_cycles=300+scenario=widest-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
   dependency_errors:1:+ctu_cycles=200+ack_delay=5000+err_percent=10 \
   full_busy:12:+ctu_cycles=1000+full_busy \
-  full_busy_large:13:+ctu_cycles=1000+full_busy-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
+  full_busy_large:13:+ctu_cycles=1000+full_busy-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
+  dec_busy:14:+ctu_cycles=1500+dec_busy \
+  dec_busy_large:15:+ctu_cycles=1500+dec_busy-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
 
 run_name = $(word 1,$(subst :, ,$(1)))
 run_seed = $(word 2,$(subst :, ,$(1)))

@@ -46,6 +46,7 @@ module tb_fme_window #(
   win_full_req_t me_win_full_req;
   win_full_row_t win_me_full_row;
   logic me_win_dec_req_valid;
+  logic win_me_dec_req_ready;
   win_dec_req_t me_win_dec_req;
   win_dec_column_t win_me_dec_column;
   logic [CLIENTS-1:0] rd_req_valid;
@@ -78,6 +79,7 @@ module tb_fme_window #(
       .me_win_full_req(me_win_full_req),
       .win_me_full_row(win_me_full_row),
       .me_win_dec_req_valid(me_win_dec_req_valid),
+      .win_me_dec_req_ready(win_me_dec_req_ready),
       .me_win_dec_req(me_win_dec_req),
       .win_me_dec_column(win_me_dec_column),
       .win_rd_full_req_valid(rd_req_valid[0]),
@@ -125,6 +127,8 @@ module tb_fme_window #(
   bit ready_hold = 1'b0;
   bit full_busy = 1'b0;
   longint full_held = 0;
+  bit dec_busy = 1'b0;
+  longint dec_held = 0;
 
   // reference content, the decimated planes share the luma plane numbers
   logic [9:0] luma[LUMA_PLANES][PLANE_H][PLANE_W];
@@ -539,13 +543,18 @@ module tb_fme_window #(
   longint full_reads = 0;
   longint dec_reads = 0;
 
-  // held full-resolution requests, offered again by the reader
+  // held requests, offered again by the reader
   bit full_refused = 1'b0;
+  bit dec_refused = 1'b0;
 
   always @(posedge clk) begin
     full_refused <= me_win_full_req_valid && !win_me_full_req_ready;
     if (me_win_full_req_valid && !win_me_full_req_ready) begin
       full_held++;
+    end
+    dec_refused <= me_win_dec_req_valid && !win_me_dec_req_ready;
+    if (me_win_dec_req_valid && !win_me_dec_req_ready) begin
+      dec_held++;
     end
   end
 
@@ -597,6 +606,7 @@ module tb_fme_window #(
     dec_history[2]  <= dec_history[1];
     dec_history[1]  <= dec_history[0];
     dec_history[0]  <= dec_now;
+    dec_history[0].valid <= dec_now.valid && win_me_dec_req_ready;
   end
 
   // one of the searched references, or none
@@ -621,6 +631,8 @@ module tb_fme_window #(
     int cy = index / cols;
     int waited = 0;
     int busy_ref;
+    int dec_busy_ref;
+    int dec_busy_y;
 
     while (!((&win_me_coarse_ready) && (&win_me_fine_ready) && win_me_colmv_ready)) begin
       @(negedge clk);
@@ -679,7 +691,11 @@ module tb_fme_window #(
     // taken. The busy reader reads one ring every cycle, rows four apart, so it keeps
     // the same six banks of that ring busy.
     busy_ref = full_busy ? pick_ref(pic.ref_use) : 0;
-    for (int step = 0; step < ctu_cycles || full_refused; step++) begin
+    // The busy decimated reader reads one ring every cycle at one row, so it keeps the same
+    // seven banks busy, those of the tile row below the CTU or of the one above it.
+    dec_busy_ref = dec_busy ? pick_ref(pic.ref_use) : 0;
+    dec_busy_y = (dec_busy && $urandom_range(0, 1) == 0) ? cy * 16 + 16 : cy * 16 - 16;
+    for (int step = 0; step < ctu_cycles || full_refused || dec_refused; step++) begin
       read_t full;
       read_t column;
       full   = '{valid: 1'b0, picture: p, ref_sel: 0, x: 0, y: 0, last_row: 16 * cy + 31};
@@ -697,7 +713,16 @@ module tb_fme_window #(
         full.x = pick(cx * 64 - 131, cx * 64 + 194 - (FULL_ROW_SAMPLES - 1));
         full.y = pick(cy * 64 - 67, cy * 64 + 130);
       end
-      if (pic.ref_use != 2'b00 && $urandom_range(0, 3) != 0) begin
+      if (dec_refused) begin
+        column = dec_now;
+      end else if (pic.ref_use != 2'b00 && dec_busy) begin
+        if (step < ctu_cycles) begin
+          column.valid = 1'b1;
+          column.ref_sel = dec_busy_ref;
+          column.x = cx * 16 - 32 + step % 80;
+          column.y = dec_busy_y;
+        end
+      end else if (pic.ref_use != 2'b00 && $urandom_range(0, 3) != 0) begin
         column.valid = 1'b1;
         column.ref_sel = pick_ref(pic.ref_use);
         column.x = pick(cx * 16 - 32, cx * 16 + 47);
@@ -828,6 +853,7 @@ module tb_fme_window #(
     void'($value$plusargs("ack_delay=%d", ack_delay));
     void'($value$plusargs("hold_cycles=%d", hold_cycles));
     full_busy = $test$plusargs("full_busy");
+    dec_busy = $test$plusargs("dec_busy");
     $display(
         "window testbench: %0d by %0d build, scenario %s, %0d cycles a CTU, latency %0d to %0d, acknowledgements after %0d",
         MAX_WIDTH, MAX_HEIGHT, scenario, ctu_cycles, latency_min, latency_max, ack_delay);
@@ -947,6 +973,11 @@ module tb_fme_window #(
     $display("full-resolution requests held: %0d cycles", full_held);
     if (full_busy && full_held == 0) begin
       $error("the busy reader was never held");
+      error_count++;
+    end
+    $display("decimated requests held: %0d cycles", dec_held);
+    if (dec_busy && dec_held == 0) begin
+      $error("the busy decimated reader was never held");
       error_count++;
     end
     $display("error bursts: %0d injected, %0d reported", err_bursts, err_pulses);
