@@ -234,11 +234,14 @@ checker                         bound to                    testbenches
 ``fme_job_context_twin``        ``fme_job_context``         regs, top level
 ``fme_job_twin``                ``fme_job``                 regs, top level
 ``fme_window_full_ring_twin``   ``fme_window_full_ring``    window, top level
+``fme_window_dec_ring_twin``    ``fme_window_dec_ring``     window, top level
 ==============================  ==========================  ====================
 
 The window twin checks the wait limit of the runs task on every wait, that no
 read follows a hold, and that a hold comes only after a run of at least 23
-reads. The job twin follows each context's descriptors by POC and posts by
+reads. The decimated ring twin checks that a ready tile is done within
+16 x 273 cycles, that no read follows a hold, and that a hold comes only after
+a run of at least 271 reads. The job twin follows each context's descriptors by POC and posts by
 context, so it checks order and abort done for every context.
 
 Limits
@@ -266,6 +269,9 @@ Limits
 - The record writer proofs use two slots, CTU indices below 4 and records of
   at most 20 leaves, and compare data, POC and addresses in the bits the
   generator varies.
+- The decimated ring's hold has no proof. Its wait limit and hold are checked
+  by its twin in simulation only, with a busy reader in the window testbench
+  (dec_busy runs).
 - ``fme_job`` is proved with one context only, and the order of completion
   entries is checked in simulation only.
 - ``make formal`` runs no cover checks. The antecedents of the main

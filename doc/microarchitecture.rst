@@ -90,9 +90,13 @@ picture) exactly ``WIN_FULL_LATENCY`` cycles after the cycle it is taken.
 and only after a fill word has lost its bank to reads for 23 cycles running
 (see Landing and banks below), so a reader whose runs of requests are 22
 cycles or shorter never sees it low. ``me_win_dec_req`` (``win_dec_req_t``,
-with a valid) returns ``win_dec_column_t`` (23 decimated samples of column
-``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` cycles later
-and is never refused. One request of each kind may be made every cycle.
+valid/ready) returns ``win_dec_column_t`` (23 decimated samples of column
+``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` cycles after
+the cycle it is taken. ``win_me_dec_req_ready`` is also a register, low for
+one cycle at a time and only after a decimated tile has written nothing for
+271 cycles running, so the coarse search, whose longest run of requests is
+270 cycles, never sees it low. One request of each kind may be made every
+cycle.
 
 Motion search to temporal classifier to decision
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -461,9 +465,8 @@ Window cache
 
 ``fme_window`` keeps picture-wide rings of reference rows, fills them ahead of
 the motion search from memory, and serves the search's row and column
-requests from them. A decimated request is never refused, and a
-full-resolution request only when a fill word has waited too long for its
-bank. Each reference has a full-resolution ring of 200 rows and a decimated
+requests from them. A request is refused only when a fill word or tile has
+waited too long for its banks. Each reference has a full-resolution ring of 200 rows and a decimated
 ring of 48 rows (three tile rows). A co-located field reader keeps the vectors
 of the next CTUs.
 
@@ -564,7 +567,21 @@ which the motion search is held.
 Decimated beats fill one of two tile registers per reference. A tile is then
 written as four groups of four rows, one word of four columns by four rows a
 group per cycle, into the bank of its ring slot and group. A group skips any
-cycle its bank is read. Co-located beats are saturated to 10 bits per
+cycle its bank is read. A read takes seven of the twelve banks, so a reader
+that keeps one row can stop every group of a tile. Each ring therefore
+counts the cycles in a row in which a ready tile writes no group. On the
+271st such cycle (``DEC_DRAIN_WAIT``) the ring raises its hold, and
+``win_me_dec_req_ready`` is low in the next cycle for both references. As on
+the full-resolution side, the cycle after the hold has no decimated read, so
+every group left writes one word. A tile therefore waits at most 16 x 273
+cycles whatever the reader does, which the decimated ring twin checks in
+simulation. The limit is one more than the coarse search's longest run of
+reads on one ring: nine passes of 30 columns back to back, at a
+``range_y`` of 64 and a ``range_x`` below 32, where passes have no turn
+cycle. Wider ranges give a free cycle at every turn and runs of at most 80
+columns, and every search ends with a cycle without a request. The
+top-level testbench fails a run in which the motion search is held.
+Co-located beats are saturated to 10 bits per
 component as they land in one of the reader's two entries.
 
 Read pipelines
@@ -584,7 +601,7 @@ out      70-sample row register                column register
 
 Both pipelines return data exactly three cycles after the request is taken,
 as ``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. Reads have priority
-over fills at every bank, and only the hold above refuses a read. Both
+over fills at every bank, and only the holds above refuse a read. Both
 references share one read pipeline of each kind, and ``ref_sel`` picks the
 ring.
 
@@ -804,7 +821,9 @@ already held give the first candidate of the next pass. This needs every
 held column to have been fetched during the pass that ends, which holds when
 ``range_x`` is 32 or more. Narrower ranges (fewer than 16 columns a pass)
 skip the turn and start each pass from the left, fetching 15 columns before
-its first candidate. With one engine the four lanes of a column are launched
+its first candidate. A request that the window refuses is offered again in
+the next cycle, and the scan moves on only when a request is taken or at a
+turn, which makes none. With one engine the four lanes of a column are launched
 on consecutive cycles and the scan waits for them, also after the last
 column of a search, so the next search's first column cannot overwrite the
 register before those lanes are launched. The row and column masks leave

@@ -58,6 +58,8 @@ search window clipped at the right edge          edge_partial, window        ``c
 search window clipped at the bottom edge         edge_partial, window        ``cov_window_bottom_edge``
 full-resolution read held for a waiting fill     window (full_busy),         none
                                                  motion (held cases)
+decimated read held for a waiting tile           window (dec_busy),          none
+                                                 motion (dec_held cases)
 last CTU row of 56 rows                          edge_partial, tall_1080     ``cov_last_row_56``
 no reference searched                            no_refs, first pictures     ``cov_refs_zero``
 one reference searched                           quick_testsrc, ref1_only    ``cov_refs_one``

@@ -354,11 +354,12 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   active comes back after 255 or more further commits. A descriptor written
   with it before those commits then matches the later configuration instead of
   retiring with EPOCH_ERROR. Found by reasoning, not tested.
-- The decimated ring has no read hold like the full-resolution ring's. Its
-  tile writes wait for cycles in which their bank is not read, so a decimated
-  reader that reads the same rows every cycle holds them back without bound.
-  The coarse search's read pattern was not checked against this. Found by
-  reasoning, not tested or proved.
+- The decimated ring's read hold bounds a tile's wait at 16 x 273 cycles,
+  a long wait for a reader that keeps its banks busy, because its limit must
+  exceed the coarse search's runs of up to 270 reads. The bound and the hold
+  are checked by a simulation twin with a busy reader (window dec_busy runs),
+  not proved, and the 270-read figure was worked out from the scan's
+  geometry, not measured.
 - Verilator, which builds the testbenches of `make coverage`, keeps the
   string variables of an inlined task in the module, so host threads of the
   top-level testbench that wait in one task at the same time share them. The
