@@ -528,6 +528,13 @@ module tb_fme_motion;
   bit dec_hold_random = 1'b0;
   int dec_held = 0;
 
+  // The window's decimated hold rises only after 271 cycles of reads on one reference,
+  // so the coarse search must never read one reference longer than 270 cycles in a row.
+  localparam int DEC_RUN_LIMIT = 270;
+  int dec_run = 0;
+  int dec_run_max = 0;
+  bit dec_run_ref = 1'b0;
+
   always @(posedge clk) begin
     win_full_req_t request;
     win_dec_req_t  column;
@@ -562,6 +569,13 @@ module tb_fme_motion;
       dec_held++;
     end
     dec_pipe_valid[0] <= me_win_dec_req_valid && win_me_dec_req_ready;
+    if (me_win_dec_req_valid && win_me_dec_req_ready) begin
+      dec_run = (dec_run > 0 && dec_run_ref == me_win_dec_req.ref_sel) ? dec_run + 1 : 1;
+      dec_run_ref = me_win_dec_req.ref_sel;
+      if (dec_run > dec_run_max) dec_run_max = dec_run;
+    end else begin
+      dec_run = 0;
+    end
     dec_pipe_req[0] <= me_win_dec_req;
     for (int s = 1; s < WIN_FULL_LATENCY - 1; s++) begin
       full_pipe_valid[s] <= full_pipe_valid[s-1];
@@ -1008,6 +1022,9 @@ module tb_fme_motion;
       cases.push_back(random_case);
     end
 
+    // the longest run of decimated reads, nine passes of 30 columns with no turn between
+    cases.push_back('{"longest_run", 128, 128, 28, 64, 2'b01, 0, 0, 26, 0, 0});
+
     for (int k = 0; k < cases.size(); k++) begin
       run_case(cases[k], k % SLOT_COUNT);
     end
@@ -1017,6 +1034,11 @@ module tb_fme_motion;
     end
     if (dec_held != 0) begin
       $display("ERROR decimated reads held %0d cycles with the hold off", dec_held);
+      errors++;
+    end
+    $display("longest run of decimated reads on one reference: %0d cycles", dec_run_max);
+    if (dec_run_max > DEC_RUN_LIMIT) begin
+      $display("ERROR decimated reads ran %0d cycles, over %0d", dec_run_max, DEC_RUN_LIMIT);
       errors++;
     end
 
