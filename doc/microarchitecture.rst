@@ -579,8 +579,10 @@ simulation. The limit is one more than the coarse search's longest run of
 reads on one ring: nine passes of 30 columns back to back, at a
 ``range_y`` of 64 and a ``range_x`` below 32, where passes have no turn
 cycle. Wider ranges give a free cycle at every turn and runs of at most 80
-columns, and every search ends with a cycle without a request. The
-top-level testbench fails a run in which the motion search is held.
+columns, and every search ends with a cycle without a request. The motion
+testbench reaches the 270-cycle run in its longest_run case and fails a
+longer one, and the top-level testbench fails a run in which the motion
+search is held.
 Co-located beats are saturated to 10 bits per
 component as they land in one of the reader's two entries.
 

@@ -60,6 +60,7 @@ full-resolution read held for a waiting fill     window (full_busy),         non
                                                  motion (held cases)
 decimated read held for a waiting tile           window (dec_busy),          none
                                                  motion (dec_held cases)
+coarse search's longest run of reads (270)       motion (longest_run)        none
 last CTU row of 56 rows                          edge_partial, tall_1080     ``cov_last_row_56``
 no reference searched                            no_refs, first pictures     ``cov_refs_zero``
 one reference searched                           quick_testsrc, ref1_only    ``cov_refs_one``

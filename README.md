@@ -358,8 +358,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   a long wait for a reader that keeps its banks busy, because its limit must
   exceed the coarse search's runs of up to 270 reads. The bound and the hold
   are checked by a simulation twin with a busy reader (window dec_busy runs),
-  not proved, and the 270-read figure was worked out from the scan's
-  geometry, not measured.
+  not proved. The 270-read run was measured in the motion testbench's
+  longest_run case with four engines (`make -C dv/unit/motion test`), which
+  fails a longer run.
 - Verilator, which builds the testbenches of `make coverage`, keeps the
   string variables of an inlined task in the module, so host threads of the
   top-level testbench that wait in one task at the same time share them. The
