@@ -128,7 +128,7 @@ module fme_window_dec_ring
 
   // A ready tile that writes no group has lost every bank it still needs to the reader.
   // Hold the reader for one cycle after DEC_DRAIN_WAIT such cycles running. A read takes the
-  // banks one cycle after its request, so every group writes in the cycle after the hold.
+  // banks one cycle after its request, so every group left writes in the cycle after the hold.
   assign tile_stall = tile_ready && (group_write == '0);
   assign tile_stall_limit = (tile_stall_q == StallWidth'(DEC_DRAIN_WAIT - 1));
 
