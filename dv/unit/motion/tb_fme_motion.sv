@@ -74,6 +74,7 @@ module tb_fme_motion;
   win_full_req_t me_win_full_req;
   win_full_row_t win_me_full_row;
   logic me_win_dec_req_valid;
+  logic win_me_dec_req_ready;
   win_dec_req_t me_win_dec_req;
   win_dec_column_t win_me_dec_column;
   logic me_tc_open_valid;
@@ -109,6 +110,7 @@ module tb_fme_motion;
       .me_win_full_req      (me_win_full_req),
       .win_me_full_row      (win_me_full_row),
       .me_win_dec_req_valid (me_win_dec_req_valid),
+      .win_me_dec_req_ready (win_me_dec_req_ready),
       .me_win_dec_req       (me_win_dec_req),
       .win_me_dec_column    (win_me_dec_column),
       .me_tc_open_valid     (me_tc_open_valid),
@@ -523,6 +525,15 @@ module tb_fme_motion;
   int ready_delay[5];
   bit full_hold_random = 1'b0;
   int full_held = 0;
+  bit dec_hold_random = 1'b0;
+  int dec_held = 0;
+
+  // The window's decimated hold rises only after 271 cycles of reads on one reference,
+  // so the coarse search must never read one reference longer than 270 cycles in a row.
+  localparam int DEC_RUN_LIMIT = 270;
+  int dec_run = 0;
+  int dec_run_max = 0;
+  bit dec_run_ref = 1'b0;
 
   always @(posedge clk) begin
     win_full_req_t request;
@@ -553,7 +564,18 @@ module tb_fme_motion;
     end
     full_pipe_valid[0] <= me_win_full_req_valid && win_me_full_req_ready;
     full_pipe_req[0] <= me_win_full_req;
-    dec_pipe_valid[0] <= me_win_dec_req_valid;
+    win_me_dec_req_ready <= !dec_hold_random || ($urandom_range(0, 3) != 0);
+    if (me_win_dec_req_valid && !win_me_dec_req_ready) begin
+      dec_held++;
+    end
+    dec_pipe_valid[0] <= me_win_dec_req_valid && win_me_dec_req_ready;
+    if (me_win_dec_req_valid && win_me_dec_req_ready) begin
+      dec_run = (dec_run > 0 && dec_run_ref == me_win_dec_req.ref_sel) ? dec_run + 1 : 1;
+      dec_run_ref = me_win_dec_req.ref_sel;
+      if (dec_run > dec_run_max) dec_run_max = dec_run;
+    end else begin
+      dec_run = 0;
+    end
     dec_pipe_req[0] <= me_win_dec_req;
     for (int s = 1; s < WIN_FULL_LATENCY - 1; s++) begin
       full_pipe_valid[s] <= full_pipe_valid[s-1];
@@ -1000,11 +1022,23 @@ module tb_fme_motion;
       cases.push_back(random_case);
     end
 
+    // the longest run of decimated reads, nine passes of 30 columns with no turn between
+    cases.push_back('{"longest_run", 128, 128, 28, 64, 2'b01, 0, 0, 26, 0, 0});
+
     for (int k = 0; k < cases.size(); k++) begin
       run_case(cases[k], k % SLOT_COUNT);
     end
     if (full_held != 0) begin
       $display("ERROR full-resolution reads held %0d cycles with the hold off", full_held);
+      errors++;
+    end
+    if (dec_held != 0) begin
+      $display("ERROR decimated reads held %0d cycles with the hold off", dec_held);
+      errors++;
+    end
+    $display("longest run of decimated reads on one reference: %0d cycles", dec_run_max);
+    if (dec_run_max > DEC_RUN_LIMIT) begin
+      $display("ERROR decimated reads ran %0d cycles, over %0d", dec_run_max, DEC_RUN_LIMIT);
       errors++;
     end
 
@@ -1021,6 +1055,23 @@ module tb_fme_motion;
     $display("full-resolution reads held: %0d cycles", full_held);
     if (full_held == 0) begin
       $display("ERROR no full-resolution read was held");
+      errors++;
+    end
+
+    // the window holds a quarter of the decimated reads
+    full_hold_random = 1'b0;
+    dec_hold_random  = 1'b1;
+    foreach (cases[k]) begin
+      if (cases[k].name inside {"full_range", "ragged_edges", "bottom_row", "random_range_3"}) begin
+        case_t held_case;
+        held_case = cases[k];
+        held_case.name = {"dec_held_", cases[k].name};
+        run_case(held_case, k % SLOT_COUNT);
+      end
+    end
+    $display("decimated reads held: %0d cycles", dec_held);
+    if (dec_held == 0) begin
+      $display("ERROR no decimated read was held");
       errors++;
     end
 
