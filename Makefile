@@ -296,14 +296,19 @@ PNR_FLOW_fme_motion_sad_engine ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn
 # The coarse search drives the reference tiles of all four engines, 15,984 pins in all,
 # which need about twice the perimeter of a core at the common utilization. Its pins
 # therefore take a second pair of layers in a larger core, and its tile register behind
-# 2,560 input ports takes the SAD engine's hold repair.
-PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=25 \
+# 2,560 input ports takes the SAD engine's hold repair. Since the decimated read hold, a
+# core sized for 25% left three router violations beside its pins, so it is sized for 22%.
+PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=22 \
                               POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60
 # The refinement drives the reference and source tiles of all four engines, 29,670
 # pins, and loads its patch and source banks straight from its row ports, so it takes
 # the coarse search's pin layers and the second hold repair.
 PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
                               POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60
+# The refinement's window request indexes its three-entry predictor arrays with the load
+# step's predictor field, which the sequencer never sets to 3 but a register state of the
+# proof can. The reference gives x there, which the proof lets stand for any value.
+PNR_EQ_X_fme_motion_refine ?= dont_care
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base

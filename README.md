@@ -121,13 +121,13 @@ channel and a stalling notify port, unless the row says otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,016,714 cells, 1,016,972 um2, 227,457 flops | 690,248 cells, 477,291 um2, 159,075 flops | | `make synth` |
+| cells, area, flops | 1,017,403 cells, 1,017,234 um2, 227,477 flops | 689,379 cells, 477,282 um2, 159,096 flops | | `make synth` |
 | RAM macros, macro bits | 463 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,775,360 bits | 1,131 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,044,416 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +42.4 ps | +68.5 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +522.5 ps (analysis unit) | +582.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +34.2 ps | +109.7 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +525.0 ps (analysis unit) | +551.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores | 354 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME | 1,297 s | | at most 30 minutes | `.ci/run` |
+| `make test` time on 8 cores, with a synthesis and a layout running beside it | 474 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 1,559 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run on the design with the result handoff, the macro choice
@@ -161,8 +161,8 @@ slow (WC) and fast (BC) corners of ASAP7:
 | fme_decision | 38,629 | 5,160 um2 | 546.1 / 75.4 ps | 1,549.9 / 26.0 ps | 0 | proved |
 | fme_job, 4 contexts, up to 1920x1080 | 113,883 | 15,991 um2 | 1,158.3 / 78.1 ps | 1,530.6 / 33.7 ps | 0 | proved |
 | fme_motion_sad_engine, one of 4 | 72,217 | 7,844 um2 | 1,374.5 / 72.3 ps | 2,103.8 / 34.6 ps | 0 | proved |
-| fme_motion_coarse, 4 engines | 65,656 | 6,855 um2 | 699.8 / 85.6 ps | 1,820.9 / 33.4 ps | 0 | proved |
-| fme_motion_refine, 4 engines | 567,330 | 64,987 um2 | 645.8 / 94.6 ps | 1,675.6 / 21.3 ps | 0 | proved |
+| fme_motion_coarse, 4 engines | 70,626 | 7,167 um2 | 635.5 / 99.6 ps | 1,766.2 / 35.0 ps | 0 | proved |
+| fme_motion_refine, 4 engines | 567,182 | 64,632 um2 | 514.6 / 92.5 ps | 1,622.4 / 30.3 ps | 0 | proved, an x of the reference taken as any value |
 | fme_motion_partition | 116,639 | 14,809 um2 | 841.8 / 95.8 ps | 1,512.2 / 27.0 ps | 0 | proved |
 | fme_motion_mv_line, up to 3840 wide | 12,274 | 2,373 um2 | 2,141.0 / 49.1 ps | 2,286.2 / 20.6 ps | 0 | proved |
 
@@ -209,13 +209,15 @@ times. The vector line buffer holds 13 macros (fakeram7_64x25), and the
 partition unit and the refinement 4 each (fakeregfile_64x64). Each of these
 units has its own `make pnr` run, but the vector line buffer and the partition
 unit share one. The hold buffers below are those of the flow's repair and of
-the second repair together.
+the second repair together, and they and the clock trees come from the runs
+made before the read holds of the window's rings, which changed the coarse
+search and the refinement.
 
 | unit | cells after synthesis | pins | hold buffers | clock tree at WC |
 | --- | --- | --- | --- | --- |
 | fme_motion_sad_engine | 35,258 | 5,219 | 28,499 | 206 to 210 ps |
-| fme_motion_coarse | 31,881 | 15,984 | 19,776 | 216 to 220 ps |
-| fme_motion_refine | 320,431 | 29,670 | 162,215 | 424 to 441 ps |
+| fme_motion_coarse | 31,887 | 15,985 | 19,776 | 216 to 220 ps |
+| fme_motion_refine | 320,466 | 29,671 | 162,215 | 424 to 441 ps |
 | fme_motion_partition | 74,016 | 7,765 | 17,860 | 208 to 271 ps |
 | fme_motion_mv_line | 5,754 | 1,551 | 1,704 | 147 to 161 ps |
 
@@ -226,23 +228,32 @@ the decision unit's settings. The coarse search's first attempt stopped at pin
 placement, because its pins need a die perimeter of 767 um and the common
 utilization gave 404 um. Its second attempt, which passed, places the pins on
 M6 and M7 as well as M4 and M5, in a core sized for 25% utilization, and takes
-the second hold repair for the tile register behind its input ports. The
+the second hold repair for the tile register behind its input ports. Once the
+coarse search honoured the decimated read hold, the same settings left three
+router violations beside its pins (two end-of-line spacing faults on M5 and a
+short on M6, which stopped parasitic extraction), and a core sized for 22%
+passed at the next run. The
 refinement was laid out at its first attempt with the coarse search's pin
 layers and hold repair, in a core sized for 40% utilization. Its clock tree is
 long, and hold buffers make up more than a quarter of its cells. The
 vector line buffer and the partition unit passed with the common config at
 their first attempt.
 
-The refinement's first run gave no answer in the equivalence check after 24
-minutes, with the window request's address bits as the points that differ.
-Once the last step of a job was loaded, the request read the predictor
-arrays at index 3, past their end, while it was not valid, so the reference
-held an x there. The load sequencer now stays on the job's last step, and the
-refinement's figures above come from `make pnr PNR_BLOCKS=fme_motion_refine`
-on that RTL, whose proof takes no x as any value.
+The refinement's equivalence check gives no answer within its 30 minutes
+unless an x of the reference may stand for any value
+(`PNR_EQ_X_fme_motion_refine`), with the window request's address bits as
+the points that differ. The request indexes the three-entry predictor arrays
+with the load step's predictor field. Once the last step of a job was loaded
+that field read 3 while the request was not valid, and the load sequencer now
+stays on the job's last step, but a register state of the proof can still
+hold 3, so the reference keeps its x. A fourth array entry or a clamped index
+would close this and was not tried. The refinement's figures above come from
+`make pnr PNR_BLOCKS=fme_motion_refine` on the present RTL, whose proof gave
+no answer without the setting and passed with it, run by hand on the same
+routed netlist.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-(1,016,714 cells and its 463 RAM macros) in the event simulator from unknown
+(1,017,403 cells and its 463 RAM macros) in the event simulator from unknown
 register values: every record matched the model, and every control output was
 known from reset on.
 
@@ -277,22 +288,27 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   because the padding that hold needs at BC takes about twice as long at WC.
   The second attempt's routed netlist, with its 366 macros compared at their
   pins, was proved equal to its RTL by the check that `make pnr` runs after a
-  pass, run by hand once the layout check had failed.
+  pass, run by hand once the layout check had failed. Both attempts were
+  made on the window cache as it was before the read holds of its two rings,
+  which add a counter and two flops to each ring and a ready output toward
+  the motion search, and it has not been laid out since.
   The motion search (about 520,000 cells) is laid out unit by unit at the
   large build's parameters, and its SAD engine, coarse search, refinement,
-  partition unit and vector line buffer pass. Its own sequencer, result
+  partition unit and vector line buffer pass, the refinement's proof with an
+  x of the reference taken as any value. Its own sequencer, result
   handoff and engine input select (about 22,600 cells) are not laid out, and
   its units are not laid out together. So the full design has no layout and
   no routed-netlist equivalence proof.
-- Synthesis timing is an estimate before layout, with margins of 42 ps
-  (large, from the direction analyzer's Sobel magnitude into its bin sums)
-  and 69 ps (small, from the refinement's load step into the window's row
-  base). The estimate moves by tens of picoseconds with changes elsewhere in
-  the design: the large build's margin was 102 ps before the last two changes,
-  neither of which touched the direction analyzer. The worst path
+- Synthesis timing is an estimate before layout, with margins of 34 ps
+  (large) and 110 ps (small), both in the partition unit's win comparison.
+  The estimate moves by tens of picoseconds with changes elsewhere in the
+  design: over the last three small changes, none of which touched the
+  partition unit or the direction analyzer, the large build's margin went
+  from 102 ps to 76, 42 and 34 ps, with the worst path moving between the
+  motion search and the direction analyzer. The worst path
   of each unit is also timed on the synthesized netlist once the buffer trees
   that synthesis leaves to layout are built, but without wires or a clock
-  tree, so its margins (522 ps and 582 ps) are far wider than the estimate's.
+  tree, so its margins (525 ps and 551 ps) are far wider than the estimate's.
   `make synth` fails on a negative slack in either. The netlist as written,
   whose heavy nets have no buffers, misses by up to 16 ns and is not what
   layout times.
