@@ -263,8 +263,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
 
 - Twelve units are laid out and pass (`make pnr`: register file, AXI manager,
   record writer, spatial analyzer, direction analyzer, decision unit, the job
-  unit at reduced size, and five units of the motion search). The source fetch (48 fakeregfile_128x64 macros) missed twice: its
-  first attempt left nets unrouted, and its second (wider macro halo, core at
+  unit at reduced size, and five units of the motion search). The source
+  fetch (48 fakeregfile_128x64 macros) missed twice: its first attempt left
+  nets unrouted, and its second (wider macro halo, core at
   30% utilization) stood at 4,881 router DRC violations, nearly all within
   1 um of the macros' pins, when it was stopped after 14 iterations. The
   temporal classifier missed twice as it was before the result handoff (22,246
@@ -290,7 +291,7 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   pins, was proved equal to its RTL by the check that `make pnr` runs after a
   pass, run by hand once the layout check had failed. Both attempts were
   made on the window cache as it was before the read holds of its two rings,
-  which add a counter and two flops to each ring and a ready output toward
+  which add a counter and a hold flop to each ring and ready outputs toward
   the motion search, and it has not been laid out since.
   The motion search (about 520,000 cells) is laid out unit by unit at the
   large build's parameters, and its SAD engine, coarse search, refinement,
