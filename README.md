@@ -109,7 +109,7 @@ channel and a stalling notify port, unless the row says otherwise.
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
 | sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 2,025 | 7,647 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,100 | 9,080 | | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,100 | 9,081 | | `make -C dv perf` |
 | sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,430 | 4,481 | at most 2,500 / 10,000 | `make -C dv perf` |
 | sustained cycles per CTU, 512x320 pan | 1,989 | 6,835 | at most 2,500 / 10,000 | `make test` |
 | sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,756 | 9,300 | stated, not held | `make test` |
@@ -130,16 +130,11 @@ channel and a stalling notify port, unless the row says otherwise.
 | `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 1,559 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
-`make -C dv perf` run on the design with the result handoff, the macro choice
-by floor and the refinement predictors, before the job unit began to read
-edit-table rows past QP 51 as zero and before the motion search's predictor
-selection and tracker write were registered a cycle earlier. The motion unit
-testbench gives the same cycles for every CTU before and after that change. The predictor change gives more CTUs three
-distinct refinement predictors (2.04 instead of 1.93 on average in the
-full-width run), which raised the large build's full-width figure from 1,969
-to 2,025 cycles per CTU. The reconfiguration rows were measured again after the
-post-commit copy was changed to let edit-bank requests go ahead, with the same
-figures at both builds.
+`make -C dv perf` run on the present RTL, with the rings' read holds. Of the
+figures above, the read holds moved only the small build's worst notify
+interval, by one cycle, and the motion unit testbench gives
+the same cycles for every CTU with and without them. The reconfiguration rows
+come from `make -C dv timing` on the same RTL.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
