@@ -200,36 +200,31 @@ units ``(ax >> 2, ay >> 2)``.
 Refinement
 ^^^^^^^^^^
 
-Three predictors are formed for each searched reference. ``P0 = (4 cbx, 4
-cby)`` is the coarse best. ``P1`` and ``P2`` follow the motion vector
-prediction of HEVC (section 4.4.2 of the thesis), with one left and one above
-candidate taken from the 8x8 blocks around the CTU's in-picture part, for the
+Three predictors are formed for each searched reference: ``P0 = (4 cbx, 4
+cby)``, the coarse best, ``P1``, the first available spatial neighbour, and
+``P2``, the co-located vector. The spatial candidates are the 8x8 blocks
+around the CTU's in-picture part that HEVC's motion vector prediction names
+(section 4.4.2 of the thesis), in the order A0, A1, B0, B1, B2, each for the
 same reference:
 
-* The left candidate ``A`` is the vector of A1, block ``(7, (h - 1) div 8)``
-  of the left CTU, available when ``cx > 0``. A0 is never available in CTU
-  raster order.
-* The above candidate ``B`` is the vector of the first available block in the
-  order B0, B1, B2. B0 is block ``(0, 7)`` of the above-right CTU, available
-  when ``cy > 0`` and ``w = 64`` and ``cx + 1 < cols``. B1 is block ``((w - 1)
-  div 8, 7)`` of the above CTU, available when ``cy > 0``. B2 is block ``(7,
-  7)`` of the above-left CTU, available when ``cx > 0`` and ``cy > 0``.
+=====  ==========================================  ===========================
+name   block                                       available when
+=====  ==========================================  ===========================
+A0     below-left of the CTU                       never, in CTU raster order
+A1     ``(7, (h - 1) div 8)`` of the left CTU      ``cx > 0``
+B0     ``(0, 7)`` of the above-right CTU           ``cy > 0``, ``w = 64`` and
+                                                   ``cx + 1 < cols``
+B1     ``((w - 1) div 8, 7)`` of the above CTU     ``cy > 0``
+B2     ``(7, 7)`` of the above-left CTU            ``cx > 0`` and ``cy > 0``
+=====  ==========================================  ===========================
 
-A block's vector is the result of its 8x8 partition. ``P1`` and ``P2`` are the
-first two entries of this list:
+A block's vector is the result of its 8x8 partition.
 
-1. ``A``, when available;
-2. ``B``, when available, unless ``A`` is available and equal to it before
-   clamping;
-3. the co-located vector of the centre block, when the co-located field is
-   used;
-4. ``(0, 0)``;
-5. ``(0, 0)``.
-
-The above candidate matters most in the bottom CTU row, where the window of
-a large downward vector reaches past the picture edge. The coarse SAD then
-also counts repeated edge rows, and on a repeating pattern the coarse best can
-move by one period, while the CTU above still holds the true vector.
+* ``P1`` is the vector of the first available candidate in that order, or
+  ``(0, 0)`` when none is available (the first CTU of a picture).
+* ``P2`` is the co-located vector of the centre block when the co-located
+  field is used. Otherwise it is the vector of the next available candidate
+  after the one that gave ``P1``, or ``(0, 0)`` when there is none.
 
 Each predictor is clamped to ``|px| <= RX`` and ``|py| <= RY``. A predictor
 equal to an earlier one after clamping is skipped. The searched set ``V`` is

@@ -153,15 +153,17 @@ offset         name             access  fields
                                         [25:24] refs
 0x028          CFG_TEMPORAL     RW      [7:0] thr_h, [15:8] thr_v
 0x030          COMMIT           WO      any write commits the edit bank
-0x034          EPOCH            RO      [7:0] active epoch, [15:8] staged
-                                        epoch (0 when none is staged),
-                                        [16] staged valid, [17] active valid
+0x034          EPOCH            RO      [15:0] active epoch, [31:16] staged
+                                        epoch (0 when none is staged)
 0x038          ABORT            WO      any write aborts the context
 0x03C          CTX_STATUS       RO/W1C  [0] abort pending (RO),
                                         [1] abort done, [2] commit rejected,
                                         [3] doorbell rejected,
                                         [9:8] pictures in flight (RO),
-                                        [10] co-located field usable (RO)
+                                        [10] co-located field usable (RO),
+                                        [11] table copy running (RO),
+                                        [16] staged epoch valid (RO),
+                                        [17] active epoch valid (RO)
 0x200 + 8 qp   QP_THR           RW      [15:0] thr_homogeneous,
                                         [31:16] thr_flat
 0x204 + 8 qp   QP_LAMBDA        RW      [15:0] lambda (12.4 fixed point)
@@ -177,27 +179,34 @@ Configuration and epochs
 Each context has three configuration banks whose roles (edit, staged, active)
 rotate. Software writes only the edit bank. A commit validates it. A valid
 edit bank becomes the staged configuration in one cycle and takes the
-context's next epoch. Epochs are 8-bit, the first accepted commit after
-reset takes epoch 0, and each later one takes the next value. A commit whose
-next value equals the active epoch skips it and takes the value after, so the
-staged epoch never equals the active one. The bank that leaves the staged or
-idle role becomes the new edit bank and is loaded with a copy of the committed
-bank, 52 table rows and the fields, so software edits on top of what it
-committed. The copy takes 52 cycles, plus the cycles in which its context is
-checked or picked for dispatch and one for each table write to a row it has
-not reached. Reads and writes of the edit bank go ahead while it runs. Only a
-table write to a row the copy has not reached can wait, while its context is
-checked or picked for dispatch. A COMMIT to a context whose copy runs is held
-until the copy ends. The port takes one request at a time, so every register
-access behind that COMMIT, of any context, waits as well. A second commit
-before binding replaces the staged configuration with a new epoch. A rejected
-commit changes nothing and sets bit 2 of CTX_STATUS and bit
-3 of IRQ_STATUS. A commit is valid when width and height are multiples of 8
-between 64 and the build's maximum, ``range_x`` is a multiple of 4 up to 128,
+context's next epoch. Epochs are 16-bit, the first accepted commit after
+reset takes epoch 0, and each later one takes the next value modulo 65,536. A
+commit whose next value equals the active epoch skips it and takes the value
+after, so the staged epoch never equals the active one. The bank that leaves
+the staged or idle role becomes the new edit bank and is loaded with a copy of
+the committed bank, 52 table rows and the fields, so software edits on top of
+what it committed. The copy takes 52 cycles, plus the cycles in which its
+context is checked or picked for dispatch and one for each table write to a
+row it has not reached. Bit 11 of CTX_STATUS is set while it runs. Reads and
+writes of the edit bank go ahead while it runs. Only a table write to a row
+the copy has not reached can wait, while its context is checked or picked for
+dispatch. A COMMIT to a context whose copy runs is rejected, so the register
+port never waits for a copy. A second commit before binding replaces the
+staged configuration with a new epoch. A rejected commit changes nothing and
+sets bit 2 of CTX_STATUS and bit 3 of IRQ_STATUS. A commit is valid when its
+context's copy is not running, width and height are multiples of 8 between
+64 and the build's maximum, ``range_x`` is a multiple of 4 up to 128,
 ``range_y`` a multiple of 4 up to 64, and ``refs`` at most 2.
 
-``fme_submit`` reads EPOCH and writes the staged epoch, if valid, else the
-active one, into the descriptor.
+``fme_submit`` reads EPOCH and CTX_STATUS and writes the staged epoch, if
+valid, else the active one, into the descriptor.
+
+An epoch value returns after 65,536 accepted commits of its context, so a
+descriptor is valid for at most 65,535 commits of its context after the one
+whose epoch it carries. Software must have every descriptor read (RING_HEAD
+past it) before its context accepts that many further commits. Within this
+limit a descriptor whose epoch has been replaced, by a second commit before
+binding or by a later binding, never matches and retires with EPOCH_ERROR.
 
 At dispatch the descriptor's epoch is compared with the context's state in
 that cycle. A match with the active epoch runs the picture under the active
@@ -234,8 +243,8 @@ other cost     largest delay, against the reference run, of a CTU of        0
 =============  ===========================================================  =====
 
 These figures hold for a retune with one commit. A second commit during the
-copy of the first holds the register port, as stated above, and is outside
-them.
+copy of the first is rejected, as stated above, and software commits again
+once bit 11 of CTX_STATUS is clear.
 
 Descriptor
 ----------
@@ -246,8 +255,8 @@ Descriptors are 64 bytes, eight little-endian 64-bit words, at ring address
 ====  =========  ===============================================================
 word  name       fields
 ====  =========  ===============================================================
-0     header     [2:0] context, [15:8] epoch, [21:16] QP, [24] ref0 supplied,
-                 [25] ref1 supplied, [26] co-located field supplied,
+0     header     [2:0] context, [3] ref0 supplied, [4] ref1 supplied,
+                 [5] co-located field supplied, [13:8] QP, [31:16] epoch,
                  [63:32] POC
 1     src        source luma plane address
 2     ref0       reference 0 luma plane address
@@ -315,7 +324,6 @@ Header beat:
 bits       field
 =========  ================================================
 7:0        context
-15:8       epoch
 21:16      QP
 31:24      leaf count, 1 to 64
 63:32      POC
@@ -325,6 +333,7 @@ bits       field
 96         reference 0 searched
 97         reference 1 searched
 98         co-located field used
+127:112    epoch
 137:128    reference 0 anchor x (signed)
 147:138    reference 0 anchor y (signed)
 157:148    reference 1 anchor x (signed)
@@ -390,18 +399,45 @@ number of cycles between two consecutive notify beats of one context.
 The sustained rate must be at most 2,500 cycles per CTU at the large build and
 10,000 at the small build. This holds for one context on a picture of the
 build's full width and for every context of the build running at once, with
-two references, ranges of 128 and 64, a read latency of 200 cycles, and random
-backpressure on every AXI channel and on ``notify_ready``.
+two references, ranges of 128 and 64, a read latency and a write-response
+latency of 200 cycles, and random backpressure on every AXI channel and on
+``notify_ready``.
 
 Errors and abort
 ^^^^^^^^^^^^^^^^
 
 A read or write error response marks its picture. The picture starts no
 further CTUs, finishes those already started, and posts READ_ERROR or
-WRITE_ERROR with the CTUs done, which equals the records in memory. The data
-beats of a failed read are used as they arrive, so the records of the CTU
-whose read failed, and of every later CTU of that picture, are written but
-undefined. Records of earlier CTUs are exact.
+WRITE_ERROR.
+
+After a read error the completion carries the CTUs done, which equals the
+records in memory. The data beats of a failed read are used as they arrive,
+so the records of the CTU whose read failed, and of every later CTU of that
+picture, are written but undefined. Records of earlier CTUs are exact.
+
+A CTU is done when every write of it (motion field entry, decimated tile and
+record) has an OKAY response. The write responses of one picture return in
+order, so the first error response of a picture belongs to its earliest CTU
+with a failed write, CTU ``k``, and every earlier CTU is done by then. No CTU
+from ``k`` on is done, even when its own writes succeed. The outcome of a
+write error at CTU ``k`` is:
+
+========================  =================================================
+item                      outcome
+========================  =================================================
+completion                WRITE_ERROR with ``k`` CTUs done
+CTUs before ``k``         record, motion field entry and decimated tile
+                          exact, one notify beat each
+CTU ``k`` and later       no notify beat, their entries in every region of
+                          the output buffer undefined
+CNT_CTUS                  counts the ``k`` CTUs done
+CNT_WR_BEATS              counts every W beat sent, whatever its response,
+                          so it equals the W handshakes on the bus
+========================  =================================================
+
+The CTUs that finish after the error still write, so the number of W beats
+depends on timing, but the CTUs done, the exact regions and the notify beats
+do not.
 
 A write to ABORT sets abort pending. The context starts no further CTUs of its
 pictures. CTUs already started complete and their records are written. Every
@@ -466,10 +502,9 @@ table or field write during the post-commit copy      the write goes ahead and
                                                       committed row
 table read during the post-commit copy                returns the edit row
                                                       without waiting
-COMMIT during the post-commit copy                    held until the copy
-                                                      ends, with every
-                                                      register access behind
-                                                      it
+COMMIT during the post-commit copy                    rejected, the port
+                                                      takes the next access
+                                                      at once
 table write in the cycle of a dispatch read           the dispatch reads first
 doorbell in the cycle of an abort                     the abort takes the
                                                       older tail, the new tail
