@@ -71,8 +71,8 @@ of one picture return their responses in order. W beats follow AW order.
 
 The notify stream is valid/ready. A beat is sent only after the write response
 of the CTU's record, which is the last write of that CTU, so the motion field,
-decimated tile and record are all in memory. A CTU with an error response on
-any of its writes gets no beat. A stalled notify port holds the
+decimated tile and record are all in memory. Only a CTU that is done
+(section Errors and abort) gets a beat. A stalled notify port holds the
 record writer and, behind it, the pipeline. Nothing is dropped.
 
 Reset
@@ -125,7 +125,7 @@ offset   name             access  fields
 0x044    CNT_WR_BEATS     RO      write beats sent
 0x048    CNT_CYCLES       RO      cycles since reset
 0x04C    CNT_BUSY         RO      cycles with a picture slot in use
-0x050    CNT_CTUS         RO      CTU records written
+0x050    CNT_CTUS         RO      CTUs done
 0x05C    CNT_CLEAR        WO      any write clears the five counters
 =======  ===============  ======  =============================================
 
@@ -156,6 +156,10 @@ offset         name             access  fields
 0x034          EPOCH            RO      [15:0] active epoch, [31:16] staged
                                         epoch (0 when none is staged)
 0x038          ABORT            WO      any write aborts the context
+0x040          SUBMIT_EPOCH     RO      [15:0] the staged epoch if one is
+                                        staged, else the active epoch,
+                                        [16] valid (an epoch is staged or
+                                        active)
 0x03C          CTX_STATUS       RO/W1C  [0] abort pending (RO),
                                         [1] abort done, [2] commit rejected,
                                         [3] doorbell rejected,
@@ -187,29 +191,34 @@ the staged or idle role becomes the new edit bank and is loaded with a copy of
 the committed bank, 52 table rows and the fields, so software edits on top of
 what it committed. The copy takes 52 cycles, plus the cycles in which its
 context is checked or picked for dispatch and one for each table write to a
-row it has not reached. Bit 11 of CTX_STATUS is set while it runs. Reads and
-writes of the edit bank go ahead while it runs. Only a table write to a row
-the copy has not reached can wait, while its context is checked or picked for
-dispatch. A COMMIT to a context whose copy runs is rejected, so the register
-port never waits for a copy. A second commit before binding replaces the
+row it has not reached. The copy runs from the cycle after the accepted
+commit to the cycle in which it writes its last row, and bit 11 of CTX_STATUS
+is set in exactly those cycles. Reads and writes of the edit bank go ahead
+while it runs. A table write to a row the copy has not reached saves the
+committed row first, and a context with such a save pending is not checked
+or picked for dispatch in that cycle, so no register write waits. A COMMIT
+that the job unit applies in a cycle in which its context's copy runs is
+rejected, so the register port never waits for a copy. A second commit before binding replaces the
 staged configuration with a new epoch. A rejected commit changes nothing and
 sets bit 2 of CTX_STATUS and bit 3 of IRQ_STATUS. A commit is valid when its
 context's copy is not running, width and height are multiples of 8 between
 64 and the build's maximum, ``range_x`` is a multiple of 4 up to 128,
 ``range_y`` a multiple of 4 up to 64, and ``refs`` at most 2.
 
-``fme_submit`` reads EPOCH and CTX_STATUS and writes the staged epoch, if
-valid, else the active one, into the descriptor.
+``fme_submit`` reads SUBMIT_EPOCH, which gives in one read the epoch the
+descriptor must carry, and writes it into the descriptor.
 
-An epoch value returns after 65,536 accepted commits of its context, so a
-descriptor is valid for at most 65,535 commits of its context after the one
-whose epoch it carries. Software must have every descriptor read (RING_HEAD
-past it) before its context accepts that many further commits. Within this
-limit a descriptor whose epoch has been replaced, by a second commit before
-binding or by a later binding, never matches and retires with EPOCH_ERROR.
+Because a commit skips the active epoch, an epoch value can return after
+65,535 accepted commits of its context. A descriptor is therefore valid for
+at most 65,534 commits of its context after the one whose epoch it carries,
+and software must see its completion before its context accepts more. Within
+this limit a descriptor whose epoch has been replaced, by a second commit
+before binding or by a later binding, never matches and retires with
+EPOCH_ERROR.
 
 At dispatch the descriptor's epoch is compared with the context's state in
-that cycle. A match with the active epoch runs the picture under the active
+that cycle. Only a valid epoch can match, and the active epoch reads 0 until
+the first binding. A match with the active epoch runs the picture under the active
 configuration. A match with the staged epoch binds the staged configuration
 (it becomes active) and runs the picture. Anything else retires the
 descriptor with status EPOCH_ERROR. A commit in the same cycle as a dispatch
@@ -438,6 +447,15 @@ CNT_WR_BEATS              counts every W beat sent, whatever its response,
 The CTUs that finish after the error still write, so the number of W beats
 depends on timing, but the CTUs done, the exact regions and the notify beats
 do not.
+
+The first error, abort or failed dependency to reach a picture sets its
+status, and later ones leave it. Whatever the status, the CTUs done are those
+before the picture's first CTU with a failed write, among the CTUs that
+finished. After a read error at CTU ``r`` only the records before both ``r``
+and the first failed write are exact. When timing decides which event comes
+first, tests accept either status. A picture that ends with DEPENDENCY reports
+its CTUs done in the same way, but none of its records is guaranteed exact,
+because it may have read its predecessor's undefined output.
 
 A write to ABORT sets abort pending. The context starts no further CTUs of its
 pictures. CTUs already started complete and their records are written. Every
