@@ -2,6 +2,7 @@ import numpy as np
 from numpy.lib.stride_tricks import sliding_window_view
 
 CTU = 64
+EPOCH_MASK = 0xFFFF
 BOUNDARIES = (-58, -47, -38, -30, -22, -14, -7, -2, 2, 7, 14, 22, 30, 38, 47, 58)
 NODE_BASE = {64: 0, 32: 1, 16: 5, 8: 21}
 PART_BASE = {64: 0, 32: 5, 16: 25, 8: 105}
@@ -293,26 +294,21 @@ def neighbour_ctus(results, geometry, index):
 
 
 def neighbour_candidates(neighbours, r, w, h):
-    """Left candidate A1 and above candidate from B0, B1, B2, None where unavailable."""
+    """Vectors of the spatial candidates A1, B0, B1 and B2, None where unavailable."""
     left, above, above_left, above_right = neighbours
-    left_vector = left.vectors[r][105 + interleave(7, (h - 1) // 8)] if left is not None else None
-    above_vector = None
-    for owner, bx, by in ((above_right, 0, 7), (above, (w - 1) // 8, 7), (above_left, 7, 7)):
-        if owner is not None:
-            above_vector = owner.vectors[r][105 + interleave(bx, by)]
-            break
-    return left_vector, above_vector
+    candidates = []
+    for owner, bx, by in ((left, 7, (h - 1) // 8), (above_right, 0, 7), (above, (w - 1) // 8, 7),
+                          (above_left, 7, 7)):
+        candidates.append(owner.vectors[r][105 + interleave(bx, by)] if owner is not None else None)
+    return candidates
 
 
 def predictor_list(coarse, candidates, colocated, rx, ry):
-    left_vector, above_vector = candidates
-    listed = [left_vector]
-    if above_vector != left_vector:
-        listed.append(above_vector)
-    listed.append(colocated)
-    listed = [v for v in listed if v is not None] + [(0, 0), (0, 0)]
+    available = [v for v in candidates if v is not None] + [(0, 0), (0, 0)]
+    first = available[0]
+    second = colocated if colocated is not None else available[1]
     predictors = []
-    for p in ((4 * coarse[0], 4 * coarse[1]), listed[0], listed[1]):
+    for p in ((4 * coarse[0], 4 * coarse[1]), first, second):
         p = (max(-rx, min(rx, p[0])), max(-ry, min(ry, p[1])))
         if p not in predictors:
             predictors.append(p)
@@ -605,7 +601,6 @@ def signed_field(value, width):
 
 def record_beats(picture, ctu):
     header = picture.ctx & 0xFF
-    header |= (picture.epoch & 0xFF) << 8
     header |= (picture.qp & 0x3F) << 16
     header |= len(ctu.leaves) << 24
     header |= (picture.poc & 0xFFFFFFFF) << 32
@@ -615,6 +610,7 @@ def record_beats(picture, ctu):
     header |= ctu.searched[0] << 96
     header |= ctu.searched[1] << 97
     header |= int(picture.colmv_use) << 98
+    header |= (picture.epoch & EPOCH_MASK) << 112
     header |= signed_field(ctu.anchor[0][0], 10) << 128
     header |= signed_field(ctu.anchor[0][1], 10) << 138
     header |= signed_field(ctu.anchor[1][0], 10) << 148
@@ -690,17 +686,44 @@ class Context:
         self.geometry_key = None
         self.last_failed = False
         self.deferred = []
+        self.rejected = 0
 
 
 def commit_epoch(next_epoch, active):
     """Epoch a commit takes. The active epoch is skipped, so the staged epoch never equals it."""
     if active is not None and next_epoch == active["epoch"]:
-        return (next_epoch + 1) & 0xFF
+        return (next_epoch + 1) & EPOCH_MASK
     return next_epoch
 
 
 def output_regions(out, count):
     return out, out + 2560 * count, out + 3072 * count
+
+
+# Writes a case can fail, each named by its region of the output buffer.
+WRITE_REGIONS = ("record", "field", "tile")
+
+
+def write_range(out, count, ctu, region):
+    """First byte and size of the write of one CTU to one region of the output buffer."""
+    records, field_base, dec_base = output_regions(out, count)
+    if region == "record":
+        return records + 2560 * ctu, 2560
+    if region == "field":
+        return field_base + 512 * ctu, 512
+    if region == "tile":
+        return dec_base + 512 * ctu, 512
+    raise ValueError(f"unknown write region {region}")
+
+
+def exact_ranges(out, count, done):
+    """First byte and size of each region's part that holds the model's values once `done` CTUs are done.
+
+    After a write error every region of the failing CTU and of the CTUs after it is undefined,
+    even where their own writes succeeded.
+    """
+    records, field_base, dec_base = output_regions(out, count)
+    return [(records, 2560 * done), (field_base, 512 * done), (dec_base, 512 * done)]
 
 
 def descriptor_malformed(op):
@@ -726,8 +749,8 @@ def injected_outcome(op, ref_use, colmv_use, count):
     """Status and CTUs done of a picture that ran with an injected error response.
 
     A window or field error can land after the last CTU has started, so the CTUs done are
-    only bounded by the count, given as -(count + 1). A write error is placed on every write
-    of the last CTU, so exactly the CTUs before it have their records in memory.
+    only bounded by the count, given as -(count + 1). Write responses of a picture return in
+    order, so a write error leaves exactly the CTUs before the earliest failing one done.
     """
     read = op.get("read_fault")
     if read is not None:
@@ -736,11 +759,14 @@ def injected_outcome(op, ref_use, colmv_use, count):
         made = colmv_use if read == "colmv" else ref_use[int(read[3])]
         if made:
             return "READ_ERROR", -(count + 1)
-    write = op.get("write_fault_ctu")
-    if write is not None:
-        if write != count - 1:
-            raise ValueError("a write fault is defined on the last CTU of a picture only")
-        return "WRITE_ERROR", write
+    faults = op.get("write_faults")
+    if faults:
+        for ctu, region in faults:
+            if not 0 <= ctu < count:
+                raise ValueError(f"write fault on CTU {ctu} of a picture of {count} CTUs")
+            if region not in WRITE_REGIONS:
+                raise ValueError(f"unknown write region {region}")
+        return "WRITE_ERROR", min(ctu for ctu, _ in faults)
     return None
 
 
@@ -771,12 +797,15 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
         elif kind == "qp":
             ctx.edit["table"][op["qp"]] = tuple(op["row"])
         elif kind == "commit":
-            if ctx.edit["cfg"] is None or not cfg_valid(ctx.edit["cfg"], max_width, max_height):
+            # the second commit of a back-to-back pair lands while the first one's table copy runs
+            if (op.get("during_copy") or ctx.edit["cfg"] is None
+                    or not cfg_valid(ctx.edit["cfg"], max_width, max_height)):
+                ctx.rejected += 1
                 continue
             epoch = commit_epoch(ctx.next_epoch, ctx.active)
             ctx.staged = {"cfg": dict(ctx.edit["cfg"]), "table": dict(ctx.edit["table"]),
                           "epoch": epoch}
-            ctx.next_epoch = (epoch + 1) & 0xFF
+            ctx.next_epoch = (epoch + 1) & EPOCH_MASK
         elif kind == "submit":
             epoch = ctx.staged["epoch"] if ctx.staged is not None else ctx.active["epoch"]
             if op.get("epoch") is not None:
@@ -827,6 +856,17 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
             picture.out = op["out"]
             pictures.append(picture)
             records, field_base, dec_base = output_regions(op["out"], geometry.count)
+            injected = injected_outcome(op, ref_use, colmv_use, geometry.count)
+            if injected is not None:
+                status, done = injected
+            elif op.get("expect") in FAILED_RUNS:
+                status, done = op["expect"], -geometry.count
+            else:
+                status, done = "OK", geometry.count
+            picture.status, picture.done = status, done
+            # a picture cut short at an unknown CTU keeps every beat, and the testbench drops those past
+            # the CTUs done of its completion
+            picture.exact_ctus = done if done >= 0 else geometry.count
             for ctu in picture.results:
                 field = motion_field_bytes(ctu.field)
                 for k in range(16):
@@ -836,19 +876,12 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
                     beats[dec_base + 512 * ctu.index + 32 * k] = tile[32 * k:32 * k + 32]
                 for k, beat in enumerate(ctu.record):
                     beats[records + 2560 * ctu.index + 32 * k] = beat_bytes(beat)
-                notify.append((op["ctx"], op["poc"], ctu.index))
+                if ctu.index < picture.exact_ctus:
+                    notify.append((op["ctx"], op["poc"], ctu.index))
             outputs[dec_base] = picture.dec_plane
             outputs[("field", field_base)] = [c.field for c in picture.results]
-            injected = injected_outcome(op, ref_use, colmv_use, geometry.count)
-            if injected is not None:
-                completions.append((op["ctx"], op["poc"], STATUS[injected[0]], injected[1]))
-                ctx.last_failed = True
-            elif op.get("expect") in FAILED_RUNS:
-                completions.append((op["ctx"], op["poc"], STATUS[op["expect"]], -geometry.count))
-                ctx.last_failed = True
-            else:
-                completions.append((op["ctx"], op["poc"], STATUS["OK"], geometry.count))
-                ctx.last_failed = False
+            completions.append((op["ctx"], op["poc"], STATUS[status], done))
+            ctx.last_failed = status != "OK"
     return pictures, beats, notify, completions
 
 

@@ -24,6 +24,7 @@ DEFAULTS = {
     "read_error": None, "hold_completions": 0, "fill_completions": False,
     "descriptor_error": [], "window_error": None, "write_error": None, "rejected_commit": None,
     "dummy_commit": False, "steer": [], "steer_last": None, "doorbell_in_abort": False, "after_notify": False,
+    "commit_pair": None, "wait_notified": None, "before_enable": False, "recommits": 0, "counters": False,
 }
 
 CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps",
@@ -33,7 +34,10 @@ PHASE_FIELDS = set()
 
 COMPLETION_DEPTH = 32
 CTX_STATUS = 0x03C
+EPOCH = 0x034
 IRQ_STATUS = 0x018
+CNT_CTUS = 0x050
+CNT_WR_BEATS = 0x044
 
 
 def align(value, step=512):
@@ -189,6 +193,11 @@ def context_program(fields, phases, layout, rng, scratch):
         if phase["after_notify"] and previous_phase:
             # the retune is staged once the previous epoch is bound
             program.append(f"notified {ctx} {previous_phase[0]['poc']}")
+        if phase["wait_notified"]:
+            # another context's picture has its first record in memory, so it runs while this phase commits
+            program.append("notified {} {}".format(*phase["wait_notified"]))
+        if phase["before_enable"] and number > 0:
+            raise ValueError("only the first phase can submit before the enable")
         if phase["rejected_commit"]:
             lines.extend(rejected_commit(ctx, phase, operations))
         if number == 0 or phase["commit"]:
@@ -213,6 +222,12 @@ def context_program(fields, phases, layout, rng, scratch):
                     lines.append(f"steer_commit {ctx} {previous_phase[k]['poc']} {offset} 1")
                     operations.append({"op": "commit", "ctx": ctx})
                     commits += 1
+            elif phase["commit_pair"] is not None:
+                # the second commit lands during the first one's table copy and is rejected
+                lines.append(f"commit_pair {ctx} {phase['commit_pair']}")
+                operations.append({"op": "commit", "ctx": ctx})
+                operations.append({"op": "commit", "ctx": ctx, "during_copy": True})
+                commits += 1
             else:
                 lines.append(f"commit {ctx}")
                 operations.append({"op": "commit", "ctx": ctx})
@@ -223,6 +238,9 @@ def context_program(fields, phases, layout, rng, scratch):
             replaced_pending = False
         if not (phase["chain"] and pictures):
             first_index = len(pictures)
+        if phase["before_enable"] and doorbell == "after_completion":
+            raise ValueError("pictures submitted before the enable cannot wait for their completions one by one")
+        phase_start = len(program)
         phase_pictures = []
         for k, plane in enumerate(planes):
             src = cursor
@@ -298,12 +316,13 @@ def context_program(fields, phases, layout, rng, scratch):
                 start = window_region(kind, refs, decs, colmv)
                 program.append(f"slverr_once 0x{start:x} 0x{start + 511:x}")
                 faults["read_fault"] = kind
-            if phase["write_error"] is not None and phase["write_error"] == k:
-                last = geometry.count - 1
-                for start, size in ((out + 2560 * last, 2560), (out + 2560 * geometry.count + 512 * last, 512),
-                                    (out + 3072 * geometry.count + 512 * last, 512)):
+            write_faults = [fault for fault in write_errors(phase, geometry.count) if fault[0] == k]
+            if write_faults:
+                faults["write_faults"] = []
+                for _, ctu, region in write_faults:
+                    start, size = model.write_range(out, geometry.count, ctu, region)
                     program.append(f"wslverr 0x{start:x} 0x{start + size - 1:x}")
-                faults["write_fault_ctu"] = last
+                    faults["write_faults"].append((ctu, region))
             if (faults.get("descriptor_fault") or "read_fault" in faults) and doorbell != "after_completion":
                 # the failing range must meet no other read, so each picture waits for the one before
                 raise ValueError("descriptor and window errors need the doorbell after each completion")
@@ -314,7 +333,7 @@ def context_program(fields, phases, layout, rng, scratch):
             operation.update(faults)
             if status != "OK":
                 operation["expect"] = status
-            if phase["replaced"]:
+            if phase["replaced"] or phase["before_enable"]:
                 operation["deferred"] = True
             operations.append(operation)
             if phase["steer_last"] and k + 1 == len(planes):
@@ -336,6 +355,16 @@ def context_program(fields, phases, layout, rng, scratch):
             if doorbell == "after_completion":
                 program.append(("wait", ctx, poc))
             poc += 1
+        if phase["before_enable"]:
+            # these descriptors wait in the ring, and dispatch starts after the commits that follow them
+            setup.extend(program[phase_start:])
+            del program[phase_start:]
+        for _ in range(phase["recommits"]):
+            (setup if phase["before_enable"] else program).append(f"commit {ctx}")
+            operations.append({"op": "commit", "ctx": ctx})
+            commits += 1
+        if phase["before_enable"]:
+            operations.append({"op": "dispatch", "ctx": ctx})
         if abort_kept_pending:
             program.append(f"abort_kept {ctx}")
             abort_kept_pending = False
@@ -362,6 +391,8 @@ def context_program(fields, phases, layout, rng, scratch):
             program.extend(("wait", ctx, p["poc"]) for p in pictures if not p.get("waited"))
             for p in pictures:
                 p["waited"] = True
+            if phase["counters"]:
+                program.append("counters")
         previous_phase = phase_pictures
     if replaced_pending:
         raise ValueError("a replaced phase must be followed by a phase that commits again")
@@ -373,6 +404,27 @@ def context_program(fields, phases, layout, rng, scratch):
     layout["cursor"] = cursor
     return {"ctx": ctx, "setup": setup, "program": program, "operations": operations, "pictures": pictures,
             "commits": commits, "same_as": fields.get("same_as")}
+
+
+def write_errors(phase, count):
+    """Failing writes of a phase as (picture, CTU, region), from its write_error field.
+
+    A bare picture number fails every write of that picture's last CTU. Otherwise each entry is
+    [picture, CTU, region], where the CTU may be "last" or "middle" and the region "all".
+    """
+    value = phase["write_error"]
+    if value is None:
+        return []
+    if isinstance(value, int):
+        value = [[value, "last", "all"]]
+    faults = []
+    for picture, ctu, region in value:
+        ctu = {"last": count - 1, "middle": count // 2}.get(ctu, ctu)
+        if not 0 <= ctu < count:
+            raise ValueError(f"write_error names CTU {ctu} of a picture of {count} CTUs")
+        for name in model.WRITE_REGIONS if region == "all" else [region]:
+            faults.append((picture, ctu, name))
+    return faults
 
 
 def window_region(kind, refs, decs, colmv):
@@ -403,6 +455,35 @@ def rejected_commit(ctx, phase, operations):
             f"{bad['thr_h']} {bad['thr_v']}", f"commit {ctx}",
             f"read 0x{status:x} 0x4 0x4", f"write 0x{status:x} 0x4", f"read 0x{status:x} 0x0 0x4",
             f"read 0x{IRQ_STATUS:x} 0x8 0x8", f"write 0x{IRQ_STATUS:x} 0x8", f"read 0x{IRQ_STATUS:x} 0x0 0x8"]
+
+
+def counter_checks(operations, completions, beats):
+    """Counter reads at the end of a case.
+
+    CNT_CTUS is known whenever every completion gives its CTUs done. CNT_WR_BEATS is known
+    only when no write failed, since the CTUs after a failed write still write as timing allows,
+    and otherwise the testbench checks it against its own count of W handshakes.
+    """
+    lines = []
+    if all(c[3] >= 0 for c in completions):
+        lines.append(f"read 0x{CNT_CTUS:03x} {sum(c[3] for c in completions)} 0xFFFFFFFF")
+    if any(c[3] < 0 for c in completions) or any(op.get("write_faults") for op in operations):
+        lines.append("counters")
+    else:
+        lines.append(f"read 0x{CNT_WR_BEATS:03x} {len(beats)} 0xFFFFFFFF")
+    return lines
+
+
+def epoch_checks(ctx, state):
+    """EPOCH and the epoch valid bits of CTX_STATUS, as the model leaves the context."""
+    active = state.active["epoch"] if state.active is not None else 0
+    staged = state.staged["epoch"] if state.staged is not None else 0
+    valid = int(state.staged is not None) << 16 | int(state.active is not None) << 17
+    # with no configuration bound the active field holds no defined value
+    mask = 0xFFFF0000 | (0xFFFF if state.active is not None else 0)
+    base = 0x1000 + 0x400 * ctx
+    return [f"read 0x{base + EPOCH:x} 0x{active | staged << 16:x} 0x{mask:x}",
+            f"read 0x{base + CTX_STATUS:x} 0x{valid:x} 0x30000"]
 
 
 def same_results(modelled, ctx, other):
@@ -471,18 +552,11 @@ def build(case, programs, out_dir, check, write=True):
     else:
         for program in contexts:
             final_host.extend(resolve(line) for line in program["program"])
-    if any(op.get("write_fault_ctu") is not None for op in operations):
-        # the specification does not say whether the counters take a CTU whose writes failed
-        pass
-    elif any(c[3] < 0 for c in completions):
-        final_host.append("counters")
-    else:
-        total_ctus = sum(p.geometry.count for p in modelled)
-        final_host.append(f"read 0x050 {total_ctus} 0xFFFFFFFF")
-        final_host.append(f"read 0x044 {len(beats)} 0xFFFFFFFF")
+    for line in counter_checks(operations, completions, beats):
+        if line != final_host[-1]:
+            final_host.append(line)
     for program in contexts:
-        epoch = states[program["ctx"]].active["epoch"]
-        final_host.append(f"read 0x{0x1034 + 0x400 * program['ctx']:x} 0x{epoch | 1 << 17:x} 0x3FFFF")
+        final_host.extend(epoch_checks(program["ctx"], states[program["ctx"]]))
     final_host.append("read 0x014 0x0 0x3")
     final_host.append("end")
 

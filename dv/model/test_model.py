@@ -146,29 +146,72 @@ def fake_ctu(marker):
 
 def test_neighbour_candidates():
     left, above, above_left, above_right = (fake_ctu(k) for k in (1, 2, 3, 4))
-    a1, b0 = model.neighbour_candidates((left, above, above_left, above_right), 0, 64, 56)
-    assert a1 == (1, 100 + model.interleave(7, 6))
-    assert b0 == (4, 100 + model.interleave(0, 7))
-    assert model.neighbour_candidates((None, above, above_left, above_right), 0, 64, 64) == (None, b0)
-    b1 = model.neighbour_candidates((None, above, None, None), 0, 24, 64)
-    assert b1 == (None, (2, 100 + model.interleave(2, 7)))
-    b2 = model.neighbour_candidates((left, None, above_left, None), 0, 64, 64)
-    assert b2 == ((1, 100 + model.interleave(7, 7)), (3, 100 + model.interleave(7, 7)))
-    assert model.neighbour_candidates((None, None, None, None), 0, 64, 64) == (None, None)
-    assert model.neighbour_candidates((left, above, above_left, above_right), 1, 64, 64) == ((0, 0), (0, 0))
+    a1 = (1, 100 + model.interleave(7, 6))
+    b0 = (4, 100 + model.interleave(0, 7))
+    b1 = (2, 100 + model.interleave(7, 7))
+    b2 = (3, 100 + model.interleave(7, 7))
+    assert model.neighbour_candidates((left, above, above_left, above_right), 0, 64, 56) == [a1, b0, b1, b2]
+    assert model.neighbour_candidates((None, above, None, above_right), 0, 64, 64) == [None, b0, b1, None]
+    narrow = model.neighbour_candidates((None, above, None, None), 0, 24, 64)
+    assert narrow == [None, None, (2, 100 + model.interleave(2, 7)), None]
+    assert model.neighbour_candidates((None, None, None, None), 0, 64, 64) == [None] * 4
+    assert model.neighbour_candidates((left, above, above_left, above_right), 1, 64, 64) == [(0, 0)] * 4
 
 
 def test_predictor_list():
-    # left and above differ, so the co-located vector is not used
-    assert model.predictor_list((1, 2), ((8, 8), (12, -4)), (20, 20), 64, 32) == [(4, 8), (8, 8), (12, -4)]
-    # equal spatial candidates leave room for the co-located vector
-    assert model.predictor_list((1, 2), ((8, 8), (8, 8)), (20, 20), 64, 32) == [(4, 8), (8, 8), (20, 20)]
-    assert model.predictor_list((1, 2), ((8, 8), None), None, 64, 32) == [(4, 8), (8, 8), (0, 0)]
-    assert model.predictor_list((1, 2), (None, (8, 8)), (20, 20), 64, 32) == [(4, 8), (8, 8), (20, 20)]
-    assert model.predictor_list((1, 2), (None, None), (20, 20), 64, 32) == [(4, 8), (20, 20), (0, 0)]
-    assert model.predictor_list((0, 0), (None, None), None, 64, 32) == [(0, 0)]
-    # candidates are compared before clamping, duplicates after it
-    assert model.predictor_list((0, 0), ((80, 0), (90, 0)), (5, 5), 64, 32) == [(0, 0), (64, 0)]
+    # left and above available and different, co-located field used: the field gives P2
+    candidates = [(8, 8), (12, -4), (16, 0), (4, 4)]
+    assert model.predictor_list((1, 2), candidates, (20, 20), 64, 32) == [(4, 8), (8, 8), (20, 20)]
+    # without the field P2 is the next available candidate after the one that gave P1
+    assert model.predictor_list((1, 2), candidates, None, 64, 32) == [(4, 8), (8, 8), (12, -4)]
+    assert model.predictor_list((1, 2), [None, None, (16, 0), (4, 4)], None, 64, 32) == [(4, 8), (16, 0), (4, 4)]
+    assert model.predictor_list((1, 2), [(8, 8), None, None, (4, 4)], None, 64, 32) == [(4, 8), (8, 8), (4, 4)]
+    # equal candidates are no longer passed over, so the duplicate is skipped after clamping
+    assert model.predictor_list((1, 2), [(8, 8), (8, 8), (16, 0), None], None, 64, 32) == [(4, 8), (8, 8)]
+    assert model.predictor_list((1, 2), [(8, 8), None, None, None], None, 64, 32) == [(4, 8), (8, 8), (0, 0)]
+    assert model.predictor_list((1, 2), [None] * 4, (20, 20), 64, 32) == [(4, 8), (0, 0), (20, 20)]
+    assert model.predictor_list((0, 0), [None] * 4, None, 64, 32) == [(0, 0)]
+    assert model.predictor_list((0, 0), [(80, 0), (90, 0), None, None], (5, 5), 64, 32) == [(0, 0), (64, 0), (5, 5)]
+    assert model.predictor_list((0, 0), [(80, 0), (90, 0), None, None], None, 64, 32) == [(0, 0), (64, 0)]
+
+
+def test_predictors_of_a_picture_with_colocated_field():
+    # a ramp moving one sample right, searched over three CTU columns and two rows
+    width, height = 192, 128
+    ramp = np.add.outer(7 * np.arange(height), 13 * np.arange(width + 8)) % 1024
+    source, reference = ramp[:, 4:4 + width], ramp[:, :width]
+    tiles = [model.decimate(model.clamped_source(reference, 64 * (i % 3), 64 * (i // 3))) for i in range(6)]
+    refs = [model.Reference(reference, model.decimated_plane(tiles, model.Geometry(width, height))), None]
+    colmv = [[[(-12 + i, 8)] * 64, [(0, 0)] * 64] for i in range(6)]
+    cfg = {"width": width, "height": height, "refs": 1, "range_x": 32, "range_y": 16, "thr_h": 4, "thr_v": 1}
+    job = {"cfg": cfg, "source": source, "ctx": 0, "poc": 1, "epoch": 0, "qp": 30,
+           "qp_row": (65470, 65523, 480), "ref_use": [1, 0], "colmv_use": True}
+    picture = model.run_picture(job, refs, colmv)
+    for ctu in picture.results:
+        coarse = (4 * ctu.coarse[0][0], 4 * ctu.coarse[0][1])
+        spatial = [v for v in model.neighbour_candidates(ctu.neighbours, 0, ctu.w, ctu.h) if v is not None]
+        wanted = [coarse]
+        for p in (spatial[0] if spatial else (0, 0), (-12 + ctu.index, 8)):
+            if p not in wanted:
+                wanted.append(p)
+        assert ctu.predictors[0] == wanted, (ctu.index, ctu.predictors[0], wanted)
+
+    # CTU 4 with neighbours of different vectors: A1 gives P1, and P2 is the field's with it, B0's without
+    def uniform(v):
+        return SimpleNamespace(vectors=[[v] * 169, [(0, 0)] * 169], field=[[v] * 64, [(0, 0)] * 64])
+
+    results = {index: ctu for index, ctu in enumerate(picture.results)}
+    results.update({0: uniform((4, 4)), 1: uniform((-8, 0)), 2: uniform((12, -4)), 3: uniform((8, 4))})
+    ctu = model.run_ctu(picture, 4, results)
+    coarse = (4 * ctu.coarse[0][0], 4 * ctu.coarse[0][1])
+    assert coarse not in ((8, 4), (-8, 8), (12, -4))
+    assert ctu.predictors[0] == [coarse, (8, 4), (-8, 8)]
+    picture.colmv_use = False
+    ctu = model.run_ctu(picture, 4, results)
+    assert ctu.predictors[0] == [coarse, (8, 4), (12, -4)]
+    # on the last column B0 is missing, so B1 follows A1
+    ctu = model.run_ctu(picture, 5, {**results, 4: uniform((0, -4))})
+    assert ctu.predictors[0][1:] == [(0, -4), (12, -4)]
 
 
 def test_neighbours_at_picture_edges():
@@ -209,7 +252,8 @@ def test_56_row_ctu_quadtree():
     assert leaves[2:8] == [(16, 0, 32), (16, 16, 32), (8, 0, 48), (8, 8, 48), (8, 16, 48), (8, 24, 48)]
     assert picture.results[0].leaves == [(64, 0, 0)]
     header = picture.results[1].record[0]
-    assert header & 0xFF == 2 and (header >> 8) & 0xFF == 3 and (header >> 24) & 0xFF == 14
+    assert header & 0xFF == 2 and (header >> 8) & 0xFF == 0 and (header >> 24) & 0xFF == 14
+    assert (header >> 112) & 0xFFFF == 3
     assert (header >> 64) & 0x7FF == 1 and (header >> 88) & 0x3F == 1
     assert (header >> 168) & 3 == model.FLAT
 
@@ -286,23 +330,73 @@ def test_temporal_neighbours_inside_ctu():
     assert ctu.temporal[21] == (1, 1, 1)
 
 
+def commits(ctx, count):
+    cfg = {"width": 64, "height": 64, "range_x": 0, "range_y": 0, "refs": 0}
+    staged = []
+    for _ in range(count):
+        model.run_jobs([{"op": "cfg", "ctx": 0, "cfg": cfg}, {"op": "commit", "ctx": 0}], {}, contexts={0: ctx})
+        staged.append(ctx.staged["epoch"])
+    return staged
+
+
 def test_commit_skips_active_epoch():
     assert model.commit_epoch(5, None) == 5
     assert model.commit_epoch(5, {"epoch": 4}) == 5
-    assert model.commit_epoch(255, {"epoch": 255}) == 0
-    # 256 commits over a bound epoch 2, the last of which reaches 2 again and takes 3
+    assert model.commit_epoch(255, {"epoch": 255}) == 256
+    assert model.commit_epoch(65535, {"epoch": 65535}) == 0
+    # 256 commits over a bound epoch 2 pass 255 without wrapping or skipping
     ctx = model.Context()
     ctx.active = {"epoch": 2}
     ctx.next_epoch = 3
+    assert commits(ctx, 256) == list(range(3, 259))
+    assert ctx.next_epoch == 259
+
+
+def test_epoch_wraps_at_16_bits():
+    ctx = model.Context()
+    assert commits(ctx, 257) == list(range(257))
+    ctx = model.Context()
+    ctx.active = {"epoch": 1}
+    ctx.next_epoch = 65534
+    # 65,534 and 65,535, then 0 modulo 65,536, then 1 is the active epoch and is skipped
+    assert commits(ctx, 4) == [65534, 65535, 0, 2]
+    assert ctx.next_epoch == 3
+
+
+def stale_run(mask):
+    """One descriptor held before the enable, with 256 further commits of its context ahead of dispatch."""
+    cfg = {"width": 64, "height": 64, "range_x": 16, "range_y": 8, "refs": 0, "thr_h": 4, "thr_v": 1}
+    table = {"op": "qp", "ctx": 0, "qp": 30, "row": (65470, 65523, 480)}
+    submit = {"op": "submit", "ctx": 0, "poc": 0, "qp": 30, "flags": 0, "src": 512, "ref": [0, 0],
+              "ref_dec": [0, 0], "colmv": 0, "out": 1 << 20, "deferred": True}
+    operations = [{"op": "cfg", "ctx": 0, "cfg": cfg}, table, {"op": "commit", "ctx": 0}, submit]
+    operations += [{"op": "commit", "ctx": 0}] * 256 + [{"op": "dispatch", "ctx": 0}]
+    saved = model.EPOCH_MASK
+    model.EPOCH_MASK = mask
+    try:
+        contexts = {}
+        result = model.run_jobs(operations, {512: np.full((64, 64), 300)}, contexts=contexts)
+    finally:
+        model.EPOCH_MASK = saved
+    return result[3], contexts[0]
+
+
+def test_stale_descriptor_after_256_commits():
+    completions, ctx = stale_run(0xFFFF)
+    assert completions == [(0, 0, model.STATUS["EPOCH_ERROR"], 0)]
+    assert ctx.staged["epoch"] == 256 and ctx.active is None
+    # the same sequence with 8-bit epochs would have matched and run the picture
+    completions, ctx = stale_run(0xFF)
+    assert completions == [(0, 0, model.STATUS["OK"], 1)]
+
+
+def test_commit_during_copy_is_rejected():
     cfg = {"width": 64, "height": 64, "range_x": 0, "range_y": 0, "refs": 0}
-    staged = []
-    for _ in range(256):
-        contexts = {0: ctx}
-        model.run_jobs([{"op": "cfg", "ctx": 0, "cfg": cfg}, {"op": "commit", "ctx": 0}], {},
-                       contexts=contexts)
-        staged.append(ctx.staged["epoch"])
-    assert staged[:-1] == list(range(3, 256)) + [0, 1]
-    assert staged[-1] == 3 and ctx.next_epoch == 4
+    ctx = model.Context()
+    operations = [{"op": "cfg", "ctx": 0, "cfg": cfg}, {"op": "commit", "ctx": 0},
+                  {"op": "commit", "ctx": 0}, {"op": "commit", "ctx": 0, "during_copy": True}]
+    model.run_jobs(operations, {}, contexts={0: ctx})
+    assert ctx.staged["epoch"] == 1 and ctx.next_epoch == 2 and ctx.rejected == 1
 
 
 def test_injected_outcomes():
@@ -311,13 +405,40 @@ def test_injected_outcomes():
     assert model.injected_outcome({"read_fault": "ref1_dec"}, [1, 1], False, 6) == ("READ_ERROR", -7)
     assert model.injected_outcome({"read_fault": "colmv"}, [1, 1], False, 6) is None
     assert model.injected_outcome({"read_fault": "colmv"}, [0, 0], True, 6) == ("READ_ERROR", -7)
-    assert model.injected_outcome({"write_fault_ctu": 5}, [0, 0], False, 6) == ("WRITE_ERROR", 5)
-    for op in ({"write_fault_ctu": 4}, {"read_fault": "source"}):
+    assert model.injected_outcome({"write_faults": [(5, "record")]}, [0, 0], False, 6) == ("WRITE_ERROR", 5)
+    assert model.injected_outcome({"write_faults": [(0, "tile")]}, [0, 0], False, 6) == ("WRITE_ERROR", 0)
+    # the earliest failing CTU decides
+    faults = {"write_faults": [(4, "field"), (2, "tile"), (3, "record")]}
+    assert model.injected_outcome(faults, [0, 0], False, 6) == ("WRITE_ERROR", 2)
+    for op in ({"write_faults": [(6, "record")]}, {"write_faults": [(1, "descriptor")]}, {"read_fault": "source"}):
         try:
             model.injected_outcome(op, [0, 0], False, 6)
         except ValueError:
             continue
         raise AssertionError(f"{op} was accepted")
+
+
+def test_write_error_on_middle_ctu():
+    width, height = 192, 128
+    plane = np.add.outer(np.arange(height), 3 * np.arange(width)) % 1024
+    cfg = {"width": width, "height": height, "range_x": 16, "range_y": 8, "refs": 0, "thr_h": 4, "thr_v": 1}
+    out = 1 << 20
+    for region in model.WRITE_REGIONS:
+        submit = {"op": "submit", "ctx": 1, "poc": 9, "qp": 30, "flags": 0, "src": 512, "ref": [0, 0],
+                  "ref_dec": [0, 0], "colmv": 0, "out": out, "write_faults": [(2, region)]}
+        operations = [{"op": "cfg", "ctx": 1, "cfg": cfg}, {"op": "qp", "ctx": 1, "qp": 30, "row": (65470, 65523, 480)},
+                      {"op": "commit", "ctx": 1}, submit]
+        pictures, beats, notify, completions = model.run_jobs(operations, {512: plane})
+        assert completions == [(1, 9, model.STATUS["WRITE_ERROR"], 2)], region
+        assert notify == [(1, 9, 0), (1, 9, 1)], region
+        assert pictures[0].exact_ctus == 2
+        assert model.write_range(out, 6, 2, region) == {"record": (out + 5120, 2560), "field": (out + 16384, 512),
+                                                         "tile": (out + 19456, 512)}[region]
+        # every region of CTUs 0 and 1 is exact, whichever write of CTU 2 failed
+        assert model.exact_ranges(out, 6, 2) == [(out, 5120), (out + 15360, 1024), (out + 18432, 1024)]
+        exact = [(start, start + size) for start, size in model.exact_ranges(out, 6, 2)]
+        held = [address for address in beats if any(lo <= address < hi for lo, hi in exact)]
+        assert len(held) == 16 * 4 + sum(len(c.record) for c in pictures[0].results[:2])
 
 
 def test_descriptor_read_error_never_runs():
