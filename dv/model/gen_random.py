@@ -189,7 +189,7 @@ def draw_context(drawer, ctx, budget, features):
             width, height = drawer.size(max(1, left // pictures))
             phase = commit_phase(width, height, pictures, drawer.config(), drawer.chance(0.5))
         else:
-            # a read error on the source of a CTU before the last, or every write of the last CTU
+            # a read error on the source of a CTU before the last, or one write of any CTU
             pictures = rng.randint(1, 3)
             width, height = drawer.size(max(3, left // pictures), 3)
             phase = commit_phase(width, height, pictures, drawer.config(), False)
@@ -199,7 +199,7 @@ def draw_context(drawer, ctx, budget, features):
                 phase["read_error"] = [failing, rng.randint(1, count - 2)]
                 status = "READ_ERROR"
             else:
-                wait["write_error"] = failing
+                phase["write_error"] = [[failing, rng.randrange(count), rng.choice(model.WRITE_REGIONS)]]
                 status = "WRITE_ERROR"
             # the co-located field is left out, so a successor's status does not hang on when it was dispatched
             phase["flags_mask"] = 3
@@ -324,11 +324,7 @@ def arrange(program, ctx, phases, plan, first_poc, rejected):
             commit_at = next((k for k, line in enumerate(head) if line.startswith("commit ")), len(head) - 1)
             head = head[:commit_at + 1] + waits(deferred[1]) + head[commit_at + 1:]
         result.extend(head)
-        failing = plan[number].get("write_error")
-        for index, line in enumerate(bodies[number]):
-            if index == failing:
-                result.extend(write_error_lines(line, phases[number]))
-            result.append(line)
+        result.extend(bodies[number])
         if deferred is not None and deferred[0] == "after_submits":
             result.extend(waits(deferred[1]))
         deferred = None
@@ -341,14 +337,6 @@ def arrange(program, ctx, phases, plan, first_poc, rejected):
     if len(waited) != len(phase_of):
         raise ValueError(f"context {ctx}: pictures left without a wait")
     return result
-
-
-def write_error_lines(submit, phase):
-    out = int(submit.split()[-1], 0)
-    count = ctu_count(phase["width"], phase["height"])
-    last = count - 1
-    regions = [(out + 2560 * last, 2560), (out + 2560 * count + 512 * last, 512), (out + 3072 * count + 512 * last, 512)]
-    return [f"wslverr 0x{start:x} 0x{start + size - 1:x}" for start, size in regions]
 
 
 def rejected_commit(drawer, ctx):
@@ -416,18 +404,11 @@ def build(case, plans, run, drawer, out_dir):
             raise ValueError(f"context {entry['ctx']} POC {entry['poc']}: the case expects {wanted}, "
                              f"the model gives status {got[2]}")
 
-    # A read error or abort can come after the last CTU has started, so every CTU may be done. The
-    # CTU whose writes all fail never is.
+    # A read error or abort can come after the last CTU has started, so every CTU may be done
     def resolve(line):
         if isinstance(line, tuple):
             c = outcome[(line[1], line[2])]
-            if c[3] >= 0:
-                done = c[3]
-            elif c[2] == model.STATUS["WRITE_ERROR"]:
-                done = f"<{-c[3]}"
-            else:
-                done = "*"
-            return f"wait {c[0]} {c[1]} {c[2]} {done}"
+            return f"wait {c[0]} {c[1]} {c[2]} {c[3] if c[3] >= 0 else '*'}"
         return line
 
     build_word = BUILD_CONTEXTS[case["build"]] | BUILD_ENGINES[case["build"]] << 8
@@ -448,17 +429,9 @@ def build(case, plans, run, drawer, out_dir):
     if rejected_ctx:
         host.extend([f"read 0x{IRQ_STATUS:x} 0x8 0x8", f"write 0x{IRQ_STATUS:x} 0x8",
                      f"read 0x{IRQ_STATUS:x} 0x0 0x8"])
-    # the counters check knows only pictures whose CTUs all wrote, so it is left out after a write error
-    if any("write_error" in step for plan in plans.values() for step in plan):
-        pass
-    elif any(c[3] < 0 for c in completions):
-        host.append("counters")
-    else:
-        host.append(f"read 0x050 {sum(p.geometry.count for p in modelled)} 0xFFFFFFFF")
-        host.append(f"read 0x044 {len(beats)} 0xFFFFFFFF")
+    host.extend(gen_case.counter_checks(operations, completions, beats))
     for program in contexts:
-        epoch = states[program["ctx"]].active["epoch"]
-        host.append(f"read 0x{0x1034 + 0x400 * program['ctx']:x} 0x{epoch | 1 << 17:x} 0x3FFFF")
+        host.extend(gen_case.epoch_checks(program["ctx"], states[program["ctx"]]))
     # a pop of the empty queue is ignored
     host.extend(["write 0x030 0x1", "read 0x020 0x0 0x3F", "read 0x014 0x0 0x3", "end"])
 
