@@ -35,6 +35,7 @@ PHASE_FIELDS = set()
 COMPLETION_DEPTH = 32
 CTX_STATUS = 0x03C
 EPOCH = 0x034
+SUBMIT_EPOCH = 0x040
 IRQ_STATUS = 0x018
 CNT_CTUS = 0x050
 CNT_WR_BEATS = 0x044
@@ -475,15 +476,19 @@ def counter_checks(operations, completions, beats):
 
 
 def epoch_checks(ctx, state):
-    """EPOCH and the epoch valid bits of CTX_STATUS, as the model leaves the context."""
+    """EPOCH, SUBMIT_EPOCH and the epoch valid bits of CTX_STATUS, as the model leaves the context.
+
+    The active field reads 0 until the first binding.
+    """
     active = state.active["epoch"] if state.active is not None else 0
     staged = state.staged["epoch"] if state.staged is not None else 0
-    valid = int(state.staged is not None) << 16 | int(state.active is not None) << 17
-    # with no configuration bound the active field holds no defined value
-    mask = 0xFFFF0000 | (0xFFFF if state.active is not None else 0)
+    submit = staged if state.staged is not None else active
+    valid = state.staged is not None or state.active is not None
+    flags = int(state.staged is not None) << 16 | int(state.active is not None) << 17
     base = 0x1000 + 0x400 * ctx
-    return [f"read 0x{base + EPOCH:x} 0x{active | staged << 16:x} 0x{mask:x}",
-            f"read 0x{base + CTX_STATUS:x} 0x{valid:x} 0x30000"]
+    return [f"read 0x{base + EPOCH:x} 0x{active | staged << 16:x} 0xFFFFFFFF",
+            f"read 0x{base + SUBMIT_EPOCH:x} 0x{submit | valid << 16:x} 0x1FFFF",
+            f"read 0x{base + CTX_STATUS:x} 0x{flags:x} 0x30000"]
 
 
 def same_results(modelled, ctx, other):
