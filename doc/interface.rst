@@ -285,9 +285,12 @@ error on the descriptor with DESC_READ, and neither runs.
 Reference ``r`` is searched when it is supplied, ``r < refs``, and the picture
 is not the first of its geometry. The co-located field is used when it is
 supplied, the picture is not the first of its geometry, and the previous
-picture of the context has not ended with an error, an abort or short of its
-CTU count (it may still be in flight). The previous picture is the last one
-dispatched, so descriptors retired without running do not count. Luma samples
+picture of the context searched at least one reference and has not ended
+with an error, an abort or short of its CTU count (it may still be in
+flight). The previous picture is the last one dispatched, so descriptors
+retired without running do not count. A picture that searched no reference
+writes a motion field of zero vectors, which holds no motion, so the next
+picture does not use it. Luma samples
 are read as their low 10 bits. A picture that uses the field of a
 predecessor that later fails ends with DEPENDENCY. A picture whose searched
 decimated reference is the predecessor's own output ends with DEPENDENCY when
