@@ -21,8 +21,8 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      multi_context retune_queued read_error_dependent abort_queued doorbell_timing \
                      tall_1080 ref1_only unused_ref1 diagonal_ties crafted_colmv many_pictures \
                      coarse_range_y36 coarse_bottom_row coarse_narrow_x dependency_chain \
-                     descriptor_read_error window_read_errors write_error_last commit_rejected register_port \
-                     all_contexts_busy
+                     descriptor_read_error window_read_errors write_error_last write_error_middle commit_rejected \
+                     stale_epoch register_port all_contexts_busy
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -88,11 +88,12 @@ PERF_KNOWN ?=
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
 # reference, the same case without the retune, with the memory and notify port held to fixed
-# timing, so the two runs differ only by the retune.
+# timing, so the two runs differ only by the retune. Reads and write responses both take the
+# fixed 40 cycles, from the AR handshake and from the last W handshake, with no gaps.
 TIMING_PAIRS ?= retune_range retune_geometry
 TIMING_PAIR_BUILDS ?= $(BUILDS)
-TIMING_CASES ?= same_cycle_registers commit_at_dispatch commit_at_retire doorbell_in_abort
-TIMING_FIXED ?= +latency=40 +notify_ready=100 +ar_ready=100 +aw_ready=100 +w_ready=100 +r_gap=0 +r_switch=0 +b_delay=0
+TIMING_CASES ?= same_cycle_registers commit_at_dispatch commit_at_retire doorbell_in_abort commit_back_to_back
+TIMING_FIXED ?= +latency=40 +notify_ready=100 +ar_ready=100 +aw_ready=100 +w_ready=100 +r_gap=0 +r_switch=0 +b_gap=0
 TIMING_COVERS_same_cycle_registers ?= cov_w1c_with_event,cov_pop_at_post,cov_partial_strobe
 TIMING_COVERS_commit_at_dispatch   ?= cov_commit_at_dispatch_check,cov_table_write_at_dispatch_read
 TIMING_COVERS_commit_at_retire     ?= cov_commit_at_last_ctu_retire
@@ -273,16 +274,18 @@ $(PERF_QUICK_STEPS) $(PERF_RELEASE_STEPS): perf-%: verilate-$$(call step_build,$
 	    $(PERF_ARGS_$(case))))
 
 # reconfiguration and same-cycle cases, each with the cover points it must hit, and each retune
-# after its reference run
+# after its reference run. commit_back_to_back gives the register access time of another
+# context behind a rejected COMMIT.
 TIMING_STEPS      = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(TIMING_CASES)))
 TIMING_PAIR_STEPS = $(foreach build,$(TIMING_PAIR_BUILDS),$(addprefix $(build)-,$(TIMING_PAIRS)))
 
 timing-steps: $(TIMING_STEPS) $(TIMING_PAIR_STEPS)
 
 $(TIMING_STEPS): verilate-$$(call step_build,$$@) generate-$$(call step_case,$$@)
-	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(call step_case,$@)/$(call step_build,$@).log tb $(STEP_LIMIT) \
-	  $(call sim_bin,$(call step_build,$@)) +case=$(TESTS_DIR)/$(call step_case,$@) +seed=$(SEED) \
-	  $(CASE_ARGS_$(call step_case,$@)) +require_cover=$(TIMING_COVERS_$(call step_case,$@))
+	@cd $(ROOT) && MEASURE_TARGET="make -C dv timing, $(call step_build,$@) build" \
+	  $(STEP) $@ $(TESTS_DIR)/$(call step_case,$@)/$(call step_build,$@).log tb $(STEP_LIMIT) \
+	    $(call sim_bin,$(call step_build,$@)) +case=$(TESTS_DIR)/$(call step_case,$@) +seed=$(SEED) \
+	    $(CASE_ARGS_$(call step_case,$@)) +require_cover=$(TIMING_COVERS_$(call step_case,$@))
 
 $(TIMING_PAIR_STEPS): verilate-$$(call step_build,$$@) generate-$$(call step_case,$$@) \
                       generate-$$(call step_case,$$@)_ref

@@ -61,13 +61,18 @@ module fme_tb_axi_mem
   int w_ready_percent = 75;
   int r_gap_percent = 20;
   int r_switch_percent = 25;
-  int b_delay_max = 12;
+  int b_gap_percent = 20;
   bit error_junk = 1'b0;
+
+  // own random stream, so the memory's timing does not move with the host's draws
+  longint unsigned random_key = 64'h6d65_6d6f_7279_0001;
+  longint unsigned random_count = 0;
 
   // statistics
   longint unsigned cycle = 0;
   longint unsigned read_beats = 0;
   longint unsigned write_beats = 0;
+  longint unsigned write_errors = 0;
   longint unsigned first_descriptor_read = 0;
   bit              descriptor_read_seen = 0;
 
@@ -105,20 +110,31 @@ module fme_tb_axi_mem
     if ($value$plusargs("w_ready=%d", value)) w_ready_percent = value;
     if ($value$plusargs("r_gap=%d", value)) r_gap_percent = value;
     if ($value$plusargs("r_switch=%d", value)) r_switch_percent = value;
-    if ($value$plusargs("b_delay=%d", value)) b_delay_max = value;
+    b_gap_percent = r_gap_percent;
+    if ($value$plusargs("b_gap=%d", value)) b_gap_percent = value;
+    if ($value$plusargs("b_delay=%d", value))
+      $display("memory: +b_delay is not used, write responses take the read latency and +b_gap");
+    if ($value$plusargs("seed=%d", value)) random_key = mix64(random_key ^ longint'(value));
     error_junk = $test$plusargs("error_junk");
     ar_hold = 1'b0;
     aw_hold = 1'b0;
     w_hold = 1'b0;
   end
 
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
+  function automatic int unsigned draw();
+    longint unsigned value = mix64(random_key + random_count);
+    random_count++;
+    return value[31:0];
   endfunction
 
-  function automatic int read_latency();
+  function automatic bit chance(int percent);
+    return (draw() % 100) < percent;
+  endfunction
+
+  // reads from the AR handshake to the first beat, writes from the last W handshake to B
+  function automatic int access_latency();
     if (fixed_latency > 0) return fixed_latency;
-    return 1 + int'($urandom % latency_max);
+    return 1 + int'(draw() % latency_max);
   endfunction
 
   // burst rules of the interface specification
@@ -145,6 +161,12 @@ module fme_tb_axi_mem
     return count;
   endfunction
 
+  function automatic bit writes_pending();
+    if (write_queue.size() > 0) return 1'b1;
+    foreach (write_response[id]) if (write_response[id].size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void drop_all();
     foreach (read_queue[id]) read_queue[id].delete();
     foreach (write_response[id]) write_response[id].delete();
@@ -165,7 +187,7 @@ module fme_tb_axi_mem
     if (read_current >= 0 && read_queue[read_current].size() > 0 && read_queue[read_current][0].beat > 0 &&
         read_queue[read_current][0].due <= cycle && !chance(r_switch_percent))
       return read_current;
-    return ready_ids[$urandom % ready_ids.size()];
+    return ready_ids[draw() % ready_ids.size()];
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -235,7 +257,7 @@ module fme_tb_axi_mem
         burst.address = addr_t'(m_axi_araddr);
         burst.length = int'(m_axi_arlen) + 1;
         burst.beat = 0;
-        burst.due = cycle + longint'(read_latency());
+        burst.due = cycle + longint'(access_latency());
         last_byte = burst.address + 32 * addr_t'(burst.length) - 1;
         burst.error = read_error_at(burst.address, last_byte) || read_error_once_at(burst.address, last_byte);
         check(!in_ranges(burst.address, last_byte, read_fence_lo, read_fence_hi),
@@ -309,20 +331,25 @@ module fme_tb_axi_mem
           response_t response;
           response.id = AXI_ID_W'(burst.due);
           response.response = burst.error ? 2'b10 : 2'b00;
-          response.due = cycle + longint'($urandom % (b_delay_max + 1));
+          response.due = cycle + longint'(access_latency());
+          if (burst.error) begin
+            write_errors++;
+            failed_writes.push_back(burst.address);
+          end
           write_response[response.id].push_back(response);
           void'(write_queue.pop_front());
         end
       end
 
-      // write response
+      // write response, in order within an ID because only the head of each queue is offered
       if (m_axi_bvalid && m_axi_bready) void'(write_response[m_axi_bid].pop_front());
       if (!(m_axi_bvalid && !m_axi_bready)) begin
         automatic int ready_ids[$];
         for (int id = 0; id < IDS; id++)
           if (write_response[id].size() > 0 && write_response[id][0].due <= cycle) ready_ids.push_back(id);
+        if (ready_ids.size() > 0 && chance(b_gap_percent)) ready_ids.delete();
         if (ready_ids.size() > 0) begin
-          automatic int id = ready_ids[$urandom % ready_ids.size()];
+          automatic int id = ready_ids[draw() % ready_ids.size()];
           m_axi_bvalid <= 1'b1;
           m_axi_bid <= AXI_ID_W'(id);
           m_axi_bresp <= write_response[id][0].response;

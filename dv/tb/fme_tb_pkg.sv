@@ -14,6 +14,9 @@ package fme_tb_pkg;
   addr_t write_error_lo[$];
   addr_t write_error_hi[$];
 
+  // first byte of every write burst answered with SLVERR
+  addr_t failed_writes[$];
+
   // ranges that fail their first read only
   addr_t read_error_once_lo[$];
   addr_t read_error_once_hi[$];

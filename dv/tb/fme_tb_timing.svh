@@ -180,12 +180,22 @@
     string outcome;
     string what = "commit";
     string event_names[3] = '{"last source read", "last record response", "descriptor landing"};
+    logic [31:0] status;
+    int active = -1;
+    if (!table_write) begin
+      wait_copy_done(ctx, status);
+      commit_active_epoch(ctx, status, active);
+      if (host_abort) return;
+    end
     timing_write_open(table_write ? context_register(ctx, CTX_QP_THR + 16'(8 * qp)) : context_register(ctx, CTX_COMMIT));
     timing_wait_event(ctx, poc, kind, event_cycle);
     if (host_abort) return;
     timing_write_close(table_write ? (32'(thr_flat) << 16) | 32'(thr_homogeneous & 16'hffff) : 32'h1, 4'hf,
                        event_cycle + longint'(offset), w_cycle);
-    if (!table_write && config_valid(edit_config[ctx])) committed_config[ctx] = edit_config[ctx];
+    if (!table_write && config_valid(edit_config[ctx])) begin
+      committed_config[ctx] = edit_config[ctx];
+      note_commit(ctx, active);
+    end
     idle(8);
     outcome = "missed";
     if (timing_hits(table_write, kind) > hits_before) outcome = "hit";
@@ -235,7 +245,7 @@
   function automatic void timing_bad_descriptor(int ctx, addr_t base, int index, longint poc);
     addr_t descriptor = base + 64 * addr_t'(index);
     timing_descriptor_picture[descriptor] = $sformatf("race:%0d", poc);
-    write_bytes(descriptor, longint'((ctx + 1) & 7) | (longint'(30) << 16) | (longint'(poc) << 32), 8);
+    write_bytes(descriptor, longint'((ctx + 1) & 7) | (longint'(30) << 8) | (longint'(poc) << 32), 8);
     for (int word = 1; word < 8; word++) write_bytes(descriptor + 8 * addr_t'(word), 0, 8);
   endfunction
 

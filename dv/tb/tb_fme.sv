@@ -35,15 +35,22 @@ module tb_fme;
   localparam logic [15:0] CTX_EPOCH = 16'h034;
   localparam logic [15:0] CTX_ABORT = 16'h038;
   localparam logic [15:0] CTX_STATUS = 16'h03C;
+  localparam logic [15:0] CTX_SUBMIT_EPOCH = 16'h040;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h018;
   localparam logic [15:0] REG_CNT_WR_BEATS = 16'h044;
   localparam logic [15:0] REG_CNT_CTUS = 16'h050;
+  localparam logic [15:0] REG_CNT_CLEAR = 16'h05C;
+  localparam logic [15:0] CTX_UNMAPPED = 16'h02C;
   localparam logic [15:0] CTX_QP_THR = 16'h200;
   localparam logic [15:0] CTX_QP_LAMBDA = 16'h204;
   localparam logic [31:0] ID_VALUE = 32'h464D_4531;
 
   localparam longint unsigned RECORD_BYTES = 2560;
   localparam longint unsigned OUTPUT_BYTES_PER_CTU = 3584;
+  localparam int STATUS_WRITE_ERROR = 6;
+  localparam int STATUS_DEPENDENCY = 7;
+  localparam int EPOCH_VALUES = 65536;
+  localparam int ACCESS_SLACK = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -306,6 +313,18 @@ module tb_fme;
   addr_t        span_hi[CONTEXT_COUNT_MAX][$];
   int           picture_notifies[string];
 
+  // epoch of the latest accepted commit of each context, -1 before the first
+  int           commit_epoch[CONTEXT_COUNT_MAX];
+  int           commits_accepted[CONTEXT_COUNT_MAX];
+
+  // counter references since reset or CNT_CLEAR
+  longint unsigned bus_write_beats = 0;
+  longint unsigned last_write_beat_cycle = 0;
+  longint unsigned completed_ctus = 0;
+  longint unsigned counters_base_ctus = 0;
+  longint unsigned counters_base_beats = 0;
+  string           counters_unknown = "";
+
   // run settings
   string           case_dir = "";
   string           host_path = "";
@@ -398,6 +417,16 @@ module tb_fme;
     end
   end
 
+  // W handshakes on the bus, the reference of CNT_WR_BEATS
+  always @(posedge clk) begin
+    if (dut_in_reset) begin
+      bus_write_beats = 0;
+    end else if (m_axi_wvalid && m_axi_wready) begin
+      bus_write_beats++;
+      last_write_beat_cycle = cycle;
+    end
+  end
+
   // register port stability
   logic       lite_b_hold;
   logic [1:0] lite_b_previous;
@@ -470,19 +499,35 @@ module tb_fme;
     return value;
   endfunction
 
-  function automatic void compare_beats(string what, addr_t first, int count);
+  // A picture that ends with DEPENDENCY has no exact record, and its status is known only at
+  // its completion, so a mismatch found at a notify beat is held until the end of the run.
+  string held_mismatches[string][$];
+
+  function automatic void compare_beats(string key, string what, addr_t first, int count);
     for (int index = 0; index < count; index++) begin
       addr_t address = first + 32 * addr_t'(index);
       if (!expected.exists(address >> 5)) begin
-        check_limited(1'b0, $sformatf("%s beat %0d at 0x%0h has no expected value", what, index, address),
-                      beat_failures_printed);
+        held_mismatches[key].push_back($sformatf("%s beat %0d at 0x%0h has no expected value", what, index, address));
       end else begin
         beat_t actual = read_beat(address);
-        check_limited(actual == expected[address>>5],
-                      $sformatf("%s beat %0d at 0x%0h: memory %064h expected %064h", what, index, address, actual,
-                                expected[address>>5]), beat_failures_printed);
+        if (actual == expected[address>>5]) checks_passed++;
+        else
+          held_mismatches[key].push_back($sformatf("%s beat %0d at 0x%0h: memory %064h expected %064h", what, index,
+                                                   address, actual, expected[address>>5]));
       end
     end
+  endfunction
+
+  function automatic void release_held_mismatches();
+    int excused = 0;
+    foreach (held_mismatches[key])
+      if (pictures.exists(key) && pictures[key].completed && pictures[key].status == STATUS_DEPENDENCY)
+        excused += held_mismatches[key].size();
+      else
+        foreach (held_mismatches[key][index]) check_limited(1'b0, held_mismatches[key][index], beat_failures_printed);
+    if (excused > 0)
+      $display("note: %0d beats of pictures that ended with DEPENDENCY differ from the model at their notify beat",
+               excused);
   endfunction
 
   function automatic void check_record(notify_beat_t beat);
@@ -519,8 +564,9 @@ module tb_fme;
     cy = beat.ctu / cols;
     leaves = int'(header[31:24]);
     check(int'(header[7:0]) == beat.ctx, $sformatf("%s: record context %0d", what, header[7:0]));
-    check(int'(header[15:8]) == picture.epoch,
-          $sformatf("%s: record epoch %0d, submitted %0d", what, header[15:8], picture.epoch));
+    check(int'(header[127:112]) == picture.epoch,
+          $sformatf("%s: record epoch %0d, submitted %0d", what, header[127:112], picture.epoch));
+    check(header[15:8] == '0, $sformatf("%s: record header bits 15:8 read 0x%02h, not 0", what, header[15:8]));
     check(longint'(header[63:32]) == (beat.poc & 64'hffff_ffff), $sformatf("%s: record POC %0d", what, header[63:32]));
     check(int'(header[74:64]) == beat.ctu, $sformatf("%s: record CTU index %0d", what, header[74:64]));
     check(int'(header[85:80]) == cx && int'(header[93:88]) == cy,
@@ -532,10 +578,10 @@ module tb_fme;
     if (key == undefined_key && beat.ctu >= undefined_ctu) begin
       undefined_records++;
     end else begin
-      compare_beats({what, " record"}, record, 1 + leaves);
-      compare_beats({what, " motion field"},
+      compare_beats(key, {what, " record"}, record, 1 + leaves);
+      compare_beats(key, {what, " motion field"},
                     picture.out + 2560 * addr_t'(picture.ctus) + 512 * addr_t'(beat.ctu), 16);
-      compare_beats({what, " decimated tile"},
+      compare_beats(key, {what, " decimated tile"},
                     picture.out + 3072 * addr_t'(picture.ctus) + 512 * addr_t'(beat.ctu), 16);
     end
 
@@ -752,9 +798,44 @@ module tb_fme;
     entry.status = int'(word[7:4]);
     entry.ctus_done = int'(word[27:16]);
     completions[entry.ctx].push_back(entry);
+    completed_ctus += longint'(entry.ctus_done);
     last_progress = cycle;
     popped = 1'b1;
   endtask
+
+  // CTU whose entry in one of the three output regions holds the address, -1 outside the buffer
+  function automatic int output_ctu(picture_t picture, addr_t address);
+    addr_t offset;
+    if (address < picture.out || address >= picture.out + OUTPUT_BYTES_PER_CTU * addr_t'(picture.ctus)) return -1;
+    offset = address - picture.out;
+    if (offset < 2560 * addr_t'(picture.ctus)) return int'(offset / 2560);
+    return int'(((offset - 2560 * addr_t'(picture.ctus)) % (512 * addr_t'(picture.ctus))) / 512);
+  endfunction
+
+  // earliest CTU of a picture with a write answered by an error, -1 when none
+  function automatic int first_failed_ctu(string key);
+    int first = -1;
+    foreach (failed_writes[index]) begin
+      int ctu = output_ctu(pictures[key], failed_writes[index]);
+      if (ctu >= 0 && (first < 0 || ctu < first)) first = ctu;
+    end
+    return first;
+  endfunction
+
+  // Whatever the status, the CTUs done end before the first CTU with a failed write. After a
+  // write error every CTU before that one has finished, so they are exactly the CTUs done.
+  function automatic void check_failed_writes(string key, int status, int ctus_done);
+    int first = first_failed_ctu(key);
+    if (status == STATUS_WRITE_ERROR) begin
+      check(first >= 0, $sformatf("picture %s ended with WRITE_ERROR, but none of its writes got an error response", key));
+      if (first >= 0)
+        check(ctus_done == first, $sformatf("picture %s ended with WRITE_ERROR at %0d CTUs done, its first failed write is of CTU %0d",
+                                            key, ctus_done, first));
+    end else if (first >= 0) begin
+      check(ctus_done <= first, $sformatf("picture %s ended with status %0d at %0d CTUs done, past its failed write of CTU %0d",
+                                          key, status, ctus_done, first));
+    end
+  endfunction
 
   // Tasks inlined by Verilator keep their string variables in the module, so host threads
   // waiting in one task at the same time would share them. Every task that holds a string
@@ -781,6 +862,8 @@ module tb_fme;
           $sformatf("completion of context %0d: POC %0d status %0d CTUs %0d, expected POC %0d status %0d CTUs %0s",
                     ctx, entry.poc, entry.status, entry.ctus_done, poc, status,
                     !any_ctus ? $sformatf("%0d", ctus) : ctus < 0 ? "any" : $sformatf("below %0d", ctus)));
+    if (pictures.exists(key) && !pictures[key].completed && entry.poc == poc)
+      check_failed_writes(key, entry.status, entry.ctus_done);
     if (pictures.exists(key) && !pictures[key].completed) begin
       pictures[key].completed = 1'b1;
       pictures[key].status = entry.status;
@@ -852,25 +935,52 @@ module tb_fme;
       end
   endfunction
 
-  // counters against the records in memory
+  // CNT_CTUS against the CTUs done of the completions, CNT_WR_BEATS against the W handshakes
   task automatic check_counters();
     logic [31:0] value;
-    longint unsigned ctus = 0;
-    longint unsigned beats = 0;
-    foreach (pictures[key])
-      if (pictures[key].completed)
-        for (int ctu = 0; ctu < pictures[key].ctus_done; ctu++) begin
-          beat_t header = read_beat(pictures[key].out + RECORD_BYTES * addr_t'(ctu));
-          ctus++;
-          beats += 33 + longint'(header[31:24]);
-        end
+    longint unsigned start = cycle;
+    longint unsigned ctus;
+    longint unsigned beats;
+    check(counters_unknown == "", $sformatf("counters can be checked (%s)", counters_unknown));
+    check(pictures_outstanding == 0,
+          $sformatf("counters checked with %0d pictures still without a completion", pictures_outstanding));
+
+    // pictures that ended on a write error may still be writing
+    host_waiting++;
+    while ((memory_model.writes_pending() || m_axi_awvalid || m_axi_wvalid || cycle - last_write_beat_cycle < 16) &&
+           cycle - start < lite_timeout) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    host_waiting--;
+    check(!memory_model.writes_pending(), $sformatf("writes still pending %0d cycles into the counters check",
+                                                    lite_timeout));
+
+    ctus = completed_ctus - counters_base_ctus;
+    beats = bus_write_beats - counters_base_beats;
     lite_read(REG_CNT_CTUS, value);
     if (host_abort) return;
-    check(longint'(value) == ctus, $sformatf("CNT_CTUS reads %0d, %0d CTUs done by the completions", value, ctus));
+    check(value == 32'(ctus), $sformatf("CNT_CTUS reads %0d, %0d CTUs done by the completions", value, ctus));
     lite_read(REG_CNT_WR_BEATS, value);
     if (host_abort) return;
-    check(longint'(value) == beats,
-          $sformatf("CNT_WR_BEATS reads %0d, %0d beats in the records of the CTUs done", value, beats));
+    check(value == 32'(beats), $sformatf("CNT_WR_BEATS reads %0d, %0d W handshakes on the bus", value, beats));
+    $display("counters: %0d CTUs done, %0d W handshakes, %0d write bursts answered with an error", ctus, beats,
+             memory_model.write_errors);
+  endtask
+
+  // a clear is exact only while no CTU can retire and no W beat is near
+  task automatic clear_counters(logic [31:0] data);
+    longint unsigned beats_before = bus_write_beats;
+    bit quiet = cycle - last_write_beat_cycle > 16 || bus_write_beats == 0;
+    lite_write(REG_CNT_CLEAR, data);
+    if (host_abort) return;
+    counters_base_ctus = completed_ctus;
+    counters_base_beats = bus_write_beats;
+    counters_unknown = "";
+    if (pictures_outstanding > 0)
+      counters_unknown = $sformatf("CNT_CLEAR was written with %0d pictures in flight", pictures_outstanding);
+    else if (!quiet || bus_write_beats != beats_before)
+      counters_unknown = "CNT_CLEAR was written beside W beats";
   endtask
 
   // completions left in the queue until it holds its depth, which it must then keep
@@ -959,9 +1069,219 @@ module tb_fme;
              register_read_write_cycles - same_before);
   endtask
 
+  // SUBMIT_EPOCH gives the staged epoch if one is staged, else the active one, in one read
+  task automatic read_submit_epoch(int ctx, output int epoch);
+    logic [31:0] value;
+    lite_read(context_register(ctx, CTX_SUBMIT_EPOCH), value);
+    epoch = int'(value[15:0]);
+    if (host_abort) return;
+    check(value[16] == (commit_epoch[ctx] >= 0),
+          $sformatf("context %0d: SUBMIT_EPOCH 0x%08h after %0d accepted commits", ctx, value, commits_accepted[ctx]));
+    if (commit_epoch[ctx] >= 0)
+      check(epoch == commit_epoch[ctx],
+            $sformatf("context %0d: SUBMIT_EPOCH 0x%08h, the latest accepted commit took epoch %0d", ctx, value,
+                      commit_epoch[ctx]));
+  endtask
+
+  // epoch of an accepted commit: the next value, skipping the active epoch
+  function automatic void note_commit(int ctx, int active);
+    int next = commit_epoch[ctx] < 0 ? 0 : (commit_epoch[ctx] + 1) % EPOCH_VALUES;
+    if (next == active) next = (next + 1) % EPOCH_VALUES;
+    commit_epoch[ctx] = next;
+    commits_accepted[ctx]++;
+  endfunction
+
+  // firmware's commit: wait for the table copy of the previous one, then write COMMIT
+  task automatic wait_copy_done(int ctx, output logic [31:0] status);
+    host_waiting++;
+    do begin
+      lite_read(context_register(ctx, CTX_STATUS), status);
+      if (host_abort) return;
+      if (status[11]) idle(4);
+      if (host_abort) return;
+    end while (status[11]);
+    host_waiting--;
+  endtask
+
+  // Only a context with 65,535 accepted commits can meet its active epoch again, so EPOCH is
+  // read for the skip only then.
+  task automatic commit_active_epoch(int ctx, logic [31:0] status, output int active);
+    logic [31:0] epoch_word;
+    active = -1;
+    if (commits_accepted[ctx] < EPOCH_VALUES - 1 || !status[17]) return;
+    lite_read(context_register(ctx, CTX_EPOCH), epoch_word);
+    active = int'(epoch_word[15:0]);
+  endtask
+
+  task automatic commit(int ctx);
+    logic [31:0] status;
+    int active;
+    wait_copy_done(ctx, status);
+    commit_active_epoch(ctx, status, active);
+    if (host_abort) return;
+    lite_write(context_register(ctx, CTX_COMMIT), 32'h1);
+    if (host_abort) return;
+    if (config_valid(edit_config[ctx])) begin
+      committed_config[ctx] = edit_config[ctx];
+      note_commit(ctx, active);
+    end
+  endtask
+
+  // the same register traffic as a commit, to an unmapped context offset, for reference runs
+  task automatic dummy_commit(int ctx);
+    logic [31:0] status;
+    int active;
+    wait_copy_done(ctx, status);
+    commit_active_epoch(ctx, status, active);
+    if (host_abort) return;
+    lite_write(context_register(ctx, CTX_UNMAPPED), 32'h1);
+  endtask
+
+  // Transfers with every ready of the host high from the start and no random delay, so the
+  // cycles they count are those of the port alone. The caller holds the port.
+  task automatic lite_read_measured(logic [15:0] address, output logic [31:0] data, output int cycles);
+    longint unsigned start = cycle;
+    bit address_done = 1'b0;
+    bit response_done = 1'b0;
+    data = '0;
+    cycles = 0;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr <= address;
+    s_axil_arprot <= '0;
+    s_axil_rready <= 1'b1;
+    while (!response_done) begin
+      @(posedge clk);
+      cycles++;
+      if (host_abort) return;
+      if (s_axil_arvalid && s_axil_arready) begin
+        address_done = 1'b1;
+        s_axil_arvalid <= 1'b0;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        check(address_done, $sformatf("register read 0x%0h responded before its address", address));
+        check(s_axil_rresp == 2'b00, $sformatf("register read 0x%0h response %0d", address, s_axil_rresp));
+        data = s_axil_rdata;
+        response_done = 1'b1;
+        s_axil_rready <= 1'b0;
+      end
+      lite_timeout_check(start, $sformatf("read 0x%0h", address));
+    end
+  endtask
+
+  task automatic lite_write_measured(logic [15:0] address, logic [31:0] data, output int cycles);
+    longint unsigned start = cycle;
+    bit address_done = 1'b0;
+    bit data_done = 1'b0;
+    bit response_done = 1'b0;
+    cycles = 0;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr <= address;
+    s_axil_awprot <= '0;
+    s_axil_wvalid <= 1'b1;
+    s_axil_wdata <= data;
+    s_axil_wstrb <= 4'hf;
+    s_axil_bready <= 1'b1;
+    while (!response_done) begin
+      @(posedge clk);
+      cycles++;
+      if (host_abort) return;
+      if (s_axil_awvalid && s_axil_awready) begin
+        address_done = 1'b1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        data_done = 1'b1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        check(address_done && data_done, $sformatf("register write 0x%0h responded before address and data", address));
+        check(s_axil_bresp == 2'b00, $sformatf("register write 0x%0h response %0d", address, s_axil_bresp));
+        response_done = 1'b1;
+        s_axil_bready <= 1'b0;
+      end
+      lite_timeout_check(start, $sformatf("write 0x%0h", address));
+    end
+  endtask
+
+  // Two COMMITs back to back, the second inside the table copy of the first, with reads of
+  // another context right behind the second. A rejected COMMIT must leave the port free, so
+  // no read may take longer than on the idle port.
+  task automatic commit_pair(int ctx, int other);
+    localparam int READS = 8;
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] epoch_word;
+    int active;
+    int idle_cycles;
+    int worst = 0;
+    int first_write;
+    int second_write;
+    int read_cycles[READS];
+    bit valid = config_valid(edit_config[ctx]);
+    wait_copy_done(ctx, status);
+    commit_active_epoch(ctx, status, active);
+    while (lite_busy) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    lite_busy = 1'b1;
+
+    // idle figure, then the pair with the reads behind it
+    lite_read_measured(context_register(other, CTX_STATUS), value, idle_cycles);
+    lite_write_measured(context_register(ctx, CTX_COMMIT), 32'h1, first_write);
+    fork
+      lite_write_measured(context_register(ctx, CTX_COMMIT), 32'h1, second_write);
+      begin
+        @(posedge clk);
+        for (int index = 0; index < READS; index++)
+          lite_read_measured(context_register(other, CTX_STATUS), value, read_cycles[index]);
+      end
+    join
+    lite_busy = 1'b0;
+    if (host_abort) return;
+    if (valid) begin
+      committed_config[ctx] = edit_config[ctx];
+      note_commit(ctx, active);
+    end
+
+    foreach (read_cycles[index]) begin
+      if (read_cycles[index] > worst) worst = read_cycles[index];
+      check(read_cycles[index] <= idle_cycles + ACCESS_SLACK,
+            $sformatf("read %0d of context %0d behind back-to-back commits of context %0d took %0d cycles, idle %0d",
+                      index, other, ctx, read_cycles[index], idle_cycles));
+    end
+    check(second_write <= first_write + ACCESS_SLACK,
+          $sformatf("the second COMMIT of context %0d took %0d cycles to its response, the first %0d", ctx,
+                    second_write, first_write));
+    $display("timing: register access of context %0d behind back-to-back commits: idle %0d cycles, worst %0d cycles",
+             other, idle_cycles, worst);
+    $display("timing: COMMIT of context %0d answered in %0d cycles, the rejected one in %0d cycles", ctx, first_write,
+             second_write);
+    $display("measure: register_access_idle_cycles=%0d", idle_cycles);
+    $display("measure: register_access_behind_commits_cycles=%0d", worst);
+
+    // the first commit staged, the second rejected
+    lite_read(context_register(ctx, CTX_STATUS), status);
+    lite_read(context_register(ctx, CTX_EPOCH), epoch_word);
+    lite_read(REG_IRQ_STATUS, value);
+    if (host_abort) return;
+    check(status[2], $sformatf("context %0d: CTX_STATUS 0x%08h lacks commit rejected after a COMMIT during its copy",
+                               ctx, status));
+    check(value[3], $sformatf("IRQ_STATUS 0x%08h lacks commit rejected after a COMMIT during a copy", value));
+    if (valid)
+      check(status[16] && int'(epoch_word[31:16]) == commit_epoch[ctx],
+            $sformatf("context %0d: EPOCH 0x%08h with CTX_STATUS 0x%08h after the pair, expected staged epoch %0d", ctx,
+                      epoch_word, status, commit_epoch[ctx]));
+    lite_write(context_register(ctx, CTX_STATUS), 32'h4);
+    lite_write(REG_IRQ_STATUS, 32'h8);
+    lite_read(context_register(ctx, CTX_STATUS), status);
+    lite_read(REG_IRQ_STATUS, value);
+    check(!status[2], $sformatf("context %0d: commit rejected still set after its W1C write", ctx));
+    check(!value[3], "IRQ_STATUS commit rejected still set after its W1C write");
+  endtask
+
   task automatic submit(int ctx, longint poc, int qp, int flags, addr_t src, addr_t ref0, addr_t ref1,
                         addr_t ref0_dec, addr_t ref1_dec, addr_t colmv, addr_t out);
-    logic [31:0] epoch_word;
     logic [31:0] head;
     longint unsigned header;
     int epoch;
@@ -984,11 +1304,10 @@ module tb_fme;
     end while (int'(head[12:0]) == next_tail && !host_abort);
     host_waiting--;
 
-    lite_read(context_register(ctx, CTX_EPOCH), epoch_word);
+    read_submit_epoch(ctx, epoch);
     if (host_abort) return;
-    epoch = epoch_word[16] ? int'(epoch_word[15:8]) : int'(epoch_word[7:0]);
 
-    header = longint'(ctx & 7) | (longint'(epoch) << 8) | (longint'(qp & 63) << 16) | (longint'(flags & 7) << 24) |
+    header = longint'(ctx & 7) | (longint'(flags & 7) << 3) | (longint'(qp & 63) << 8) | (longint'(epoch) << 16) |
              (longint'(poc & 64'hffff_ffff) << 32);
     descriptor = ring_base[ctx] + 64 * addr_t'(ring_tail[ctx]);
     write_bytes(descriptor + 0, header, 8);
@@ -1120,6 +1439,8 @@ module tb_fme;
         "cfg":    ok &= numbers.size() == 8;
         "qp":     ok &= numbers.size() == 5;
         "commit": ok &= numbers.size() == 1;
+        "commit_pair": ok &= numbers.size() == 2;
+        "dummy_commit": ok &= numbers.size() == 1;
         "ring":   ok &= numbers.size() == 3;
         "enable": ok &= numbers.size() == 0;
         "submit": ok &= numbers.size() == 11;
@@ -1139,15 +1460,19 @@ module tb_fme;
         "end":    ok &= numbers.size() == 0;
         default:  ok = timing_arity(command, numbers.size());
       endcase
-      if (ok && command inside {"cfg", "qp", "commit", "ring", "submit", "wait", "abort", "notified", "abort_done", "span"})
+      if (ok && command inside {"cfg", "qp", "commit", "commit_pair", "dummy_commit", "ring", "submit", "wait", "abort",
+                                "notified", "abort_done", "span"})
         ok = numbers[0] >= 0 && numbers[0] < BUILD_CONTEXTS;
+      if (ok && command == "commit_pair") ok = numbers[1] >= 0 && numbers[1] < BUILD_CONTEXTS && numbers[1] != numbers[0];
       if (!ok) begin
         check(1'b0, $sformatf("host script %s line %0d cannot be parsed: %s", path, line_number, line));
         return;
       end
 
       case (command)
-        "write": lite_write(16'(numbers[0]), 32'(numbers[1]));
+        "write":
+          if (16'(numbers[0]) == REG_CNT_CLEAR) clear_counters(32'(numbers[1]));
+          else lite_write(16'(numbers[0]), 32'(numbers[1]));
         "read": begin
           logic [31:0] value;
           lite_read(16'(numbers[0]), value);
@@ -1176,11 +1501,9 @@ module tb_fme;
           lite_write(context_register(ctx, CTX_QP_THR + row), (32'(numbers[3]) << 16) | 32'(numbers[2] & 16'hffff));
           lite_write(context_register(ctx, CTX_QP_LAMBDA + row), 32'(numbers[4] & 16'hffff));
         end
-        "commit": begin
-          int ctx = int'(numbers[0]);
-          lite_write(context_register(ctx, CTX_COMMIT), 32'h1);
-          if (config_valid(edit_config[ctx])) committed_config[ctx] = edit_config[ctx];
-        end
+        "commit": commit(int'(numbers[0]));
+        "commit_pair": commit_pair(int'(numbers[0]), int'(numbers[1]));
+        "dummy_commit": dummy_commit(int'(numbers[0]));
         "ring": begin
           int ctx = int'(numbers[0]);
           ring_base[ctx] = addr_t'(numbers[1]);
@@ -1250,6 +1573,15 @@ module tb_fme;
     read_fence_ctx.delete();
     picture_notifies.delete();
     dut_written.delete();
+    failed_writes.delete();
+    foreach (commit_epoch[ctx]) begin
+      commit_epoch[ctx] = -1;
+      commits_accepted[ctx] = 0;
+    end
+    completed_ctus = 0;
+    counters_base_ctus = 0;
+    counters_base_beats = 0;
+    counters_unknown = "";
     pictures_outstanding = 0;
     host_waiting = 0;
     lite_busy = 1'b0;
@@ -1333,35 +1665,30 @@ module tb_fme;
   endtask
 
   function automatic bit undefined_output(addr_t address);
-    picture_t picture;
-    addr_t size;
-    addr_t offset;
-    int ctu;
     if (undefined_ctu < 0 || !pictures.exists(undefined_key)) return 1'b0;
-    picture = pictures[undefined_key];
-    size = OUTPUT_BYTES_PER_CTU * addr_t'(picture.ctus);
-    if (address < picture.out || address >= picture.out + size) return 1'b0;
-    offset = address - picture.out;
-    if (offset < 2560 * addr_t'(picture.ctus)) ctu = int'(offset / 2560);
-    else ctu = int'(((offset - 2560 * addr_t'(picture.ctus)) % (512 * addr_t'(picture.ctus))) / 512);
-    return ctu >= undefined_ctu;
+    return output_ctu(pictures[undefined_key], address) >= undefined_ctu;
   endfunction
 
-  // end of run
-  function automatic bit cut_short(addr_t address);
+  // end of run: the picture and CTU of an output address
+  function automatic bit output_owner(addr_t address, output string owner, output int ctu);
+    owner = "";
+    ctu = -1;
     foreach (pictures[key]) begin
-      picture_t picture = pictures[key];
-      addr_t size = OUTPUT_BYTES_PER_CTU * addr_t'(picture.ctus);
-      if (address >= picture.out && address < picture.out + size) begin
-        addr_t offset = address - picture.out;
-        int ctu;
-        if (!picture.completed || picture.status == 0) return 1'b0;
-        if (offset < 2560 * addr_t'(picture.ctus)) ctu = int'(offset / 2560);
-        else ctu = int'(((offset - 2560 * addr_t'(picture.ctus)) % (512 * addr_t'(picture.ctus))) / 512);
-        return ctu >= picture.ctus_done;
+      ctu = output_ctu(pictures[key], address);
+      if (ctu >= 0) begin
+        owner = key;
+        return 1'b1;
       end
     end
     return 1'b0;
+  endfunction
+
+  // a CTU that is not done in a picture that ended early, or any CTU of a picture with no exact record
+  function automatic bit not_exact(addr_t address);
+    string key;
+    int ctu;
+    if (!output_owner(address, key, ctu) || !pictures[key].completed || pictures[key].status == 0) return 1'b0;
+    return pictures[key].status == STATUS_DEPENDENCY || ctu >= pictures[key].ctus_done;
   endfunction
 
   function automatic void final_checks();
@@ -1369,13 +1696,16 @@ module tb_fme;
     int mismatches = 0;
     int stray = 0;
     int tail_written = 0;
+    int after_write_error = 0;
+    string key;
+    int ctu;
 
     // memory against the model
     foreach (expected[beat_index]) begin
       addr_t address = beat_index << 5;
       beat_t actual = read_beat(address);
       if (actual != expected[beat_index]) begin
-        if (cut_short(address) || undefined_output(address)) begin
+        if (not_exact(address) || undefined_output(address)) begin
           skipped++;
         end else begin
           mismatches++;
@@ -1390,15 +1720,21 @@ module tb_fme;
     if (undefined_records > 0)
       $display("note: %0d records rest on the data of a failed read and were not compared", undefined_records);
     if (skipped > 0)
-      $display("note: %0d expected beats belong to CTUs that were never done because their picture ended early",
-               skipped);
+      $display("note: %0d expected beats belong to CTUs not done or to pictures that ended with DEPENDENCY", skipped);
+    release_held_mismatches();
 
-    // writes outside the model's beats, and writes to CTUs a picture never finished
+    // Writes outside the model's beats, and writes to CTUs a picture never finished. CTUs that
+    // finish after a failed write still write, into entries left undefined.
     foreach (dut_written[beat_index])
-      if (cut_short(beat_index << 5)) begin
-        tail_written++;
-        if (tail_written <= 10)
-          $display("FAIL: write to 0x%0h, a CTU at or past the CTUs done of its picture", beat_index << 5);
+      if (output_owner(beat_index << 5, key, ctu) && pictures[key].completed && pictures[key].status != 0 &&
+          ctu >= pictures[key].ctus_done) begin
+        if (first_failed_ctu(key) >= 0 && ctu >= first_failed_ctu(key)) begin
+          after_write_error++;
+        end else begin
+          tail_written++;
+          if (tail_written <= 10)
+            $display("FAIL: write to 0x%0h, a CTU at or past the CTUs done of its picture", beat_index << 5);
+        end
       end else if (!expected.exists(beat_index) && !undefined_output(beat_index << 5)) begin
         stray++;
         if (stray <= 10) $display("FAIL: write to 0x%0h, which the model does not expect", beat_index << 5);
@@ -1406,6 +1742,20 @@ module tb_fme;
     check(stray == 0, $sformatf("end of run: %0d beats written outside the expected regions", stray));
     check(tail_written == 0,
           $sformatf("end of run: %0d beats written to CTUs past the CTUs done of their picture", tail_written));
+    if (after_write_error > 0)
+      $display("note: %0d beats written to CTUs at or past a failed write, whose entries are undefined",
+               after_write_error);
+
+    // no notify beat for a CTU that is not done
+    foreach (notify_seen[ctx])
+      foreach (notify_seen[ctx][index]) begin
+        notify_beat_t beat = notify_seen[ctx][index];
+        string key = picture_key(beat.ctx, beat.poc);
+        if (pictures.exists(key) && pictures[key].completed && pictures[key].status != 0)
+          check(beat.ctu < pictures[key].ctus_done,
+                $sformatf("notify beat for CTU %0d of picture %s, which ended with status %0d at %0d CTUs done",
+                          beat.ctu, key, pictures[key].status, pictures[key].ctus_done));
+      end
 
     // notify beats, per context in order
     for (int ctx = 0; ctx < CONTEXT_COUNT_MAX; ctx++) begin
@@ -1577,6 +1927,8 @@ module tb_fme;
       ring_tail[ctx] = 0;
       edit_config[ctx] = '{default: 0};
       committed_config[ctx] = '{default: 0};
+      commit_epoch[ctx] = -1;
+      commits_accepted[ctx] = 0;
     end
     $display("tb_fme: %s build, case %s, notify ready %0d%%, watchdog %0d cycles", BUILD_NAME, case_dir,
              notify_ready_percent, watchdog_limit);
