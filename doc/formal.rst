@@ -112,8 +112,9 @@ bursts  every burst gives exactly one AW, in input order, with the slot
 beats   every beat gives exactly one W beat, in input order, with its
         data and ``last`` on the final beat of its burst
 acks    every CTU is acknowledged once, in input order, with its slot,
-        after the responses of all its bursts and with their merged
-        error
+        after the responses of all its bursts, with an error when one
+        of them failed or when the slot's last acknowledgement carried
+        an error and the CTU is not CTU 0 of a picture
 notify  notify beats leave in CTU order, only for CTUs acknowledged
         without an error, with the slot's context and POC and the CTU's
         index
@@ -133,7 +134,10 @@ The ``acks_bounded`` task checks the assertions of the acks task without its
 lemmas by bounded model checking (``abc bmc3``) to a depth of 40 cycles. The
 first CTU of a stream can be acknowledged at cycle 38 at the earliest, so the
 check covers the acknowledgement of that CTU under every response order and
-error, and no later one.
+error, and no later one. A failed CTU failing the later CTUs of its picture
+needs a second acknowledgement of the slot. A CTU has at least 34 beats, so
+that acknowledgement comes at about cycle 72, and the rule is outside every
+result of this job (see the limits below).
 Sizes: two of the four slots carry CTUs, CTU indices are below 4, records
 have at most 20 leaves, and data, POC and region bases are compared in the
 low bits that the generator varies.
@@ -266,6 +270,16 @@ Limits
   the bounded check of ``acks_bounded``, which covers the first CTU of a
   stream only. The record writer twin checks the same properties for every
   CTU in simulation.
+- The rule that a failed CTU fails every later CTU of its picture, up to CTU
+  0 of the slot's next picture, is an assertion of the acks task and so
+  shares its open status. A bounded check to 80 cycles with one slot, CTU
+  indices below 2 and records of one leaf, deep enough for two
+  acknowledgements of the slot, was stopped unfinished. ``abc bmc3`` had
+  reached 42 cycles after 3 minutes, and ``smtbmc yices``, on a copy of the
+  writer with the rule taken out, 31 cycles after 2.5 minutes. The rule is
+  checked in simulation by the record writer twin and by the record writer
+  testbench, whose directed pictures fail in the motion field, decimated tile
+  and record of a middle CTU.
 - The record writer proofs use two slots, CTU indices below 4 and records of
   at most 20 leaves, and compare data, POC and addresses in the bits the
   generator varies.

@@ -374,7 +374,13 @@ the client number, and R beats are routed by RID with ``err`` taken from
 ``rready`` and ``bready`` are held high from the first cycle after reset,
 because every client reserved room for its beats before it asked. Nothing in
 the manager stalls on a client. Address and data channels stall only on the
-memory's AWREADY, WREADY and ARREADY. The manager does not check bursts. It
+memory's AWREADY, WREADY and ARREADY. The write path keeps no count of open
+writes, so the write-response latency never holds it. With a latency of 200
+cycles, B ready 80% and AW and W ready 75%, the manager's testbench had up to
+174 writes open and never held the write client while its bus channel was
+free (``make -f dv/unit/datapath/Makefile test-tb_fme_axi_manager
+DATAPATH_ARGS="+write_latency=200 +write_response_percent=80
++ready_percent=75"``, seeds 1 to 3). The manager does not check bursts. It
 counts R beats and accepted W beats for CNT_RD_BEATS and CNT_WR_BEATS, both
 from registers. The
 checks on burst length, alignment and ordering are assertions of the
@@ -1173,24 +1179,61 @@ every record burst is planned from the leaf count in the header beat, so no
 beat has to be held back. Every burst starts on a 512-byte boundary. AWID is
 the picture slot, so bursts of one slot respond in order.
 
-Each burst pushes an entry (slot, per-slot sequence number, end of CTU) into
-a 16-entry burst FIFO in AW order. A B response sets the done bit of the next
-sequence number of its slot (16 per slot), so responses of different slots
-can come back in any order without a search. The head of the burst FIFO
-retires when its done bit is set. Errors of a CTU's bursts are merged, and
-the retirement of a CTU's last record burst sends ``rw_job_ctu_done`` one
-cycle later with the merged error.
+Each burst pushes an entry (CTU 0 of a picture, slot, per-slot sequence
+number, end of CTU) into a 16-entry burst FIFO in AW order. A B response sets
+the done bit of the next sequence number of its slot (16 per slot), so
+responses of different slots can come back in any order without a search.
+The head of the burst FIFO retires when its done bit is set. Errors of a
+CTU's bursts are merged, and the retirement of a CTU's last record burst
+sends ``rw_job_ctu_done`` one cycle later with the merged error.
+
+Each slot keeps a failed mark, loaded with the error of every acknowledged
+CTU of the slot. A CTU is acknowledged with an error when one of its own
+bursts failed or when the mark of its slot is set and it is not CTU 0 of a
+picture. The first failed CTU of a picture therefore fails every later CTU
+of that picture, even when their own writes succeed, and the job unit counts
+only the CTUs before it, whatever the number of CTUs started by then. CTU 0
+of the next picture on the slot clears the mark. This needs no signal from
+the job unit, because a slot's CTUs are acknowledged in order and a slot is
+reused only after its last CTU was acknowledged.
 
 A notify entry (context, POC, index) is pushed into an 8-entry FIFO with the
 CTU's first beat, and a counter of acknowledged CTUs releases the head. A
 stalled notify port therefore lets responses be counted while notify beats
 wait in order. The input stalls only when a new burst finds the burst FIFO
 full or a new CTU finds the notify FIFO full, or when the plan register
-cannot move into the AW and W FIFOs. It never stalls on write responses.
-One beat moves a cycle when the memory takes them.
+cannot move into the AW and W FIFOs. One beat moves a cycle when the memory
+takes them.
 
-A notify beat is sent for every acknowledged CTU except one whose write
-response carried an error. That CTU's entry leaves the FIFO without a beat.
+The burst FIFO holds a burst from its first beat until its response, so
+with a write-response latency of 200 cycles it holds about two CTUs of
+bursts. The record writer's testbench measured the cycles in which an input
+beat waited for burst or notify room, with 155 CTUs (10,671 to 11,231 beats)
+a run and a write-response latency of 200 cycles.
+
+=====================  ==============  ======  ================  =========  ======
+CTU rate               AW, W, B ready  notify  burst room        CTU room   peak
+                                       ready   stalls            stalls     bursts
+=====================  ==============  ======  ================  =========  ======
+one per 1,400 cycles   75%, 75%, 80%   70%     0                 0          7
+back to back           75%, 75%, 80%   70%     0                 0          16
+back to back           100%            100%    450 to 565 of     0          16
+                                               11,491 to 11,994
+=====================  ==============  ======  ================  =========  ======
+
+At one CTU per 1,400 cycles, the fastest rate of the large build, the writer
+never stalls the decision unit for lack of room. Back to back CTUs stall for
+burst room only against a memory that never stalls its channels, by 3 to 4
+cycles a CTU, which costs no throughput at the decision unit's rate, so
+the burst FIFO keeps its 16 entries. The runs are ``make -f
+dv/unit/datapath/Makefile test-tb_fme_record_writer`` with
+``DATAPATH_ARGS="+write_latency=200 +write_response_percent=80
++ready_percent=75 +notify_percent=70 +ctu_interval=N"``, where ``N`` is 1,400
+or 1 (back to back), and 100 in every percentage for the last row, seeds 1
+to 3.
+
+A notify beat is sent for every CTU acknowledged without an error. The entry
+of a CTU acknowledged with an error leaves the FIFO without a beat.
 
 ================  ======================  ==========  ==========================
 storage           kind                    size        contents
@@ -1199,8 +1242,9 @@ storage           kind                    size        contents
 plan register     flops                   289         beat and burst plan
 ``u_aw_fifo``     ``fme_fifo`` (flops)    2 x 48      AW commands
 ``u_w_fifo``      ``fme_fifo`` (flops)    4 x 257     W beats
-``u_burst_fifo``  ``fme_fifo`` (flops)    16 x 7      bursts awaiting responses
+``u_burst_fifo``  ``fme_fifo`` (flops)    16 x 8      bursts awaiting responses
 response bits     flops                   4 x 16 x 2  done and error per slot
+failed marks      flops                   4           last CTU of a slot failed
 ``u_ctu_fifo``    ``fme_fifo`` (flops)    8 x 46      notify entries
 ================  ======================  ==========  ==========================
 

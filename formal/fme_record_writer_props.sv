@@ -101,6 +101,7 @@ module fme_record_writer_props
   logic      [      OpenW-1:0] good_unnotified_q;
   logic      [      OpenW-1:0] slot_unanswered_q     [SLOT_COUNT];
   logic      [      OpenW-1:0] slot_complete_q       [SLOT_COUNT];
+  logic                        slot_failed_q         [SLOT_COUNT];
 
   // tracked burst
   logic                        burst_armed_q;
@@ -147,6 +148,7 @@ module fme_record_writer_props
   logic                        own_errors;
   logic                        own_slot_ok;
   logic                        own_end_ok;
+  logic                        own_first_ok;
   logic                        ctu_err_q;
   logic      [     SLOT_W-1:0] ctu_slot_q;
   logic      [CTU_INDEX_W-1:0] ctu_index_q;
@@ -338,6 +340,18 @@ module fme_record_writer_props
     end
   end
 
+  // The last acknowledgement of each slot. An acknowledgement after an error of its slot
+  // carries an error too, unless it is CTU 0 of the slot's next picture.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        slot_failed_q[s] <= 1'b0;
+      end
+    end else if (rw_job_ctu_done_valid) begin
+      slot_failed_q[rw_job_ctu_done_slot] <= rw_job_ctu_done_error;
+    end
+  end
+
   // tracked burst, from its first beat at the input to its address at the output
   assign burst_start = track_burst_i && port_fire && gen_burst_first && !burst_armed_q &&
       !burst_done_q;
@@ -497,7 +511,7 @@ module fme_record_writer_props
       slot_entries[s] = '0;
     end
     for (int i = 0; i < 16; i++) begin
-      logic [6:0] entry;
+      logic [7:0] entry;
       entry = u_writer.u_burst_fifo.fifo_entry_q[4'(u_writer.u_burst_fifo.fifo_read_ptr_q+4'(i))];
       burst_valid[i] = i < 32'(u_writer.u_burst_fifo.fifo_count_q);
       burst_slot[i] = entry[6:5];
@@ -514,6 +528,7 @@ module fme_record_writer_props
     own_errors = 1'b0;
     own_slot_ok = 1'b1;
     own_end_ok = 1'b1;
+    own_first_ok = 1'b1;
     for (int i = 0; i < 16; i++) begin
       burst_answered[i] = burst_older_same[i] <
           slot_entries[burst_slot[i]] - slot_unanswered_q[burst_slot[i]];
@@ -533,6 +548,10 @@ module fme_record_writer_props
         end
         if (burst_slot[i] != ctu_slot_q) begin
           own_slot_ok = 1'b0;
+        end
+        if (u_writer.u_burst_fifo.fifo_entry_q[4'(u_writer.u_burst_fifo.fifo_read_ptr_q + 4'(i))][7] !=
+            (ctu_index_q == '0)) begin
+          own_first_ok = 1'b0;
         end
         if (burst_end[i] != ((ctu_in_q || !ctu_open_q) &&
                              i == 32'(ctu_bpos_q) + 32'(ctu_left_q) - 1)) begin
@@ -714,13 +733,17 @@ module fme_record_writer_props
         if (ctu_armed_q && !ctu_acked_q && rw_job_ctu_done_valid && ctu_ack_ahead_q == '0) begin
           assert (rw_job_ctu_done_slot == ctu_slot_q);
           assert (ctu_in_q && ctu_b_before_q == '0 && ctu_b_own_q == '0);
-          assert (rw_job_ctu_done_error == ctu_err_q);
+          assert (rw_job_ctu_done_error ==
+                  (ctu_err_q || (slot_failed_q[ctu_slot_q] && ctu_index_q != '0)));
         end
       end
 
       if (CHECK_ACKS && LEMMAS) begin
-        // lemmas on the burst queue and the response bits
+        // lemmas on the burst queue, the response bits and the failed marks
         for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+          assert (u_writer.slot_failed_q[slot] ==
+                  ((rw_job_ctu_done_valid && rw_job_ctu_done_slot == SLOT_W'(slot)) ?
+                   rw_job_ctu_done_error : slot_failed_q[slot]));
           assert (slot_unanswered_q[slot] <= slot_entries[slot]);
           if (slot >= SLOTS_USED) begin
             assert (slot_unanswered_q[slot] == '0 && slot_entries[slot] == '0);
@@ -759,7 +782,7 @@ module fme_record_writer_props
           assert (ctu_left_q <= ctu_pushed_q && ctu_pushed_q <= OpenW'(2 + (LEAVES_MAX + 16) / 16));
           assert (ctu_left_q != '0 || (ctu_open_q && !ctu_in_q) ||
                   (rw_job_ctu_done_valid && ctu_ack_ahead_q == '0));
-          assert (own_slot_ok && own_end_ok);
+          assert (own_slot_ok && own_end_ok && own_first_ok);
           if (!ctu_in_q) begin
             assert (slot_q == ctu_slot_q && index_q == ctu_index_q);
             assert (32'(ctu_bpos_q) + 32'(ctu_left_q) == 32'(u_writer.u_burst_fifo.fifo_count_q));

@@ -78,6 +78,8 @@ module fme_record_writer_twin
   int                          twin_ack_next_q;
   int                          twin_notify_q          [         $];
   int                          twin_good_unnotified_q;
+  logic                        twin_slot_failed_q     [SLOT_COUNT];
+  logic                        twin_ack_error;
   logic                        twin_ack_match;
   logic                        twin_notify_match;
 
@@ -127,7 +129,10 @@ module fme_record_writer_twin
       twin_w_q.delete();
       twin_ctus_q.delete();
       twin_notify_q.delete();
-      for (int s = 0; s < SLOT_COUNT; s++) twin_burst_ctu_q[s].delete();
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        twin_burst_ctu_q[s].delete();
+        twin_slot_failed_q[s] <= 1'b0;
+      end
     end else begin
       if (twin_in_fire) begin
         twin_leaves_q <= twin_leaves;
@@ -166,6 +171,7 @@ module fme_record_writer_twin
         twin_ctus_q[ctu].err |= wr_b_err;
       end
       if (rw_job_ctu_done_valid && twin_ctus_q.exists(twin_ack_next_q)) begin
+        twin_slot_failed_q[twin_ctus_q[twin_ack_next_q].slot] <= twin_ack_error;
         if (!rw_job_ctu_done_error) begin
           twin_notify_q.push_back(twin_ack_next_q);
         end else begin
@@ -182,13 +188,18 @@ module fme_record_writer_twin
   end
   // verilator lint_on BLKSEQ
 
+  // a failed CTU fails the rest of its picture, up to CTU 0 of the slot's next picture
   always_comb begin
     twin_ack_match = 1'b0;
+    twin_ack_error = 1'b0;
     if (twin_ctus_q.exists(twin_ack_next_q)) begin
+      twin_ack_error = twin_ctus_q[twin_ack_next_q].err ||
+          (twin_slot_failed_q[twin_ctus_q[twin_ack_next_q].slot] &&
+           twin_ctus_q[twin_ack_next_q].index != '0);
       twin_ack_match = (rw_job_ctu_done_slot == twin_ctus_q[twin_ack_next_q].slot) &&
           twin_ctus_q[twin_ack_next_q].taken &&
           (twin_ctus_q[twin_ack_next_q].answered == twin_ctus_q[twin_ack_next_q].bursts) &&
-          (rw_job_ctu_done_error == twin_ctus_q[twin_ack_next_q].err);
+          (rw_job_ctu_done_error == twin_ack_error);
     end
     twin_notify_match = 1'b0;
     if (twin_notify_q.size() > 0) begin
@@ -221,7 +232,7 @@ module fme_record_writer_twin
   assert property (rw_job_ctu_done_valid |-> twin_ack_match)
   else
     $error(
-        "writer twin: CTU acknowledged for slot %0d before its responses or out of order",
+        "writer twin: CTU acknowledged for slot %0d early, out of order or with a wrong error",
         rw_job_ctu_done_slot
     );
 

@@ -45,6 +45,8 @@ module fme_record_writer
     output logic [CTU_INDEX_W-1:0] notify_ctu
 );
 
+  // Sixteen bursts hold about two CTUs at a 200-cycle write-response latency, which one CTU
+  // per 1,400 cycles never fills, so the FIFO is left unsized for back-to-back CTUs.
   localparam int BurstDepth = 16;
   localparam int SeqW = $clog2(BurstDepth);
   localparam int CtuDepth = 8;
@@ -55,6 +57,7 @@ module fme_record_writer
   localparam int DataFifoDepth = 4;
 
   typedef struct packed {
+    logic              picture_first;
     logic [SLOT_W-1:0] slot;
     logic [SeqW-1:0]   seq;
     logic              ctu_end;
@@ -120,6 +123,8 @@ module fme_record_writer
   logic                                       burst_retire;
   logic                                       burst_head_err;
   logic                                       ctu_err_q;
+  logic                                       ctu_error;
+  logic         [             SLOT_COUNT-1:0] slot_failed_q;
   logic         [                 SLOT_W-1:0] b_slot;
 
   logic                                       ctu_push;
@@ -282,6 +287,7 @@ module fme_record_writer
   // response bookkeeping, one entry per burst in AW order
   assign burst_push = in_take && in_burst_first;
   assign burst_push_data = '{
+          picture_first: (in_beat.tag.index == '0),
           slot: in_beat.tag.slot,
           seq: issue_seq_q[in_beat.tag.slot],
           ctu_end: (in_beat.kind == BEAT_RECORD) && in_record_final
@@ -332,9 +338,16 @@ module fme_record_writer
   );
 
   // CTU acknowledgement
+  // A failed CTU fails every later CTU of its picture, so the CTUs done never depend on how
+  // many had started. CTU 0 of the slot's next picture clears the mark, which needs no word
+  // from the job unit because a slot is reused only after its last acknowledgement.
+  assign ctu_error = ctu_err_q || burst_head_err ||
+      (slot_failed_q[burst_head.slot] && !burst_head.picture_first);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctu_err_q             <= 1'b0;
+      slot_failed_q         <= '0;
       rw_job_ctu_done_valid <= 1'b0;
       rw_job_ctu_done_slot  <= '0;
       rw_job_ctu_done_error <= 1'b0;
@@ -343,7 +356,10 @@ module fme_record_writer
       if (burst_retire) begin
         ctu_err_q <= burst_head.ctu_end ? 1'b0 : (ctu_err_q || burst_head_err);
         rw_job_ctu_done_slot <= burst_head.slot;
-        rw_job_ctu_done_error <= ctu_err_q || burst_head_err;
+        rw_job_ctu_done_error <= ctu_error;
+      end
+      if (burst_retire && burst_head.ctu_end) begin
+        slot_failed_q[burst_head.slot] <= ctu_error;
       end
     end
   end
@@ -355,7 +371,7 @@ module fme_record_writer
           poc: job_slot_cfg[in_beat.tag.slot].poc,
           index: in_beat.tag.index
       };
-  // A CTU whose write failed has no record in memory, so its entry leaves without a beat.
+  // A CTU acknowledged with an error leaves without a beat.
   assign notify_valid = ctu_fifo_valid && done_fifo_valid && !done_head_error;
   assign ctu_pop = ctu_fifo_valid && done_fifo_valid && (done_head_error || notify_ready);
 

@@ -11,6 +11,8 @@ DATAPATH_BUILD ?= build/datapath
 DATAPATH_FILES := $(DATAPATH_DIR)/datapath.f
 DATAPATH_TESTS := tb_fme_axi_manager tb_fme_source_fetch tb_fme_record_writer
 DATAPATH_SEEDS ?= 1 2 3
+# plusargs of every run, for example the memory's +write_latency=200
+DATAPATH_ARGS  ?=
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -31,7 +33,7 @@ test: $(addprefix test-,$(DATAPATH_TESTS))
 $(addprefix test-,$(DATAPATH_TESTS)): test-%: | $(DATAPATH_BUILD)
 	for seed in $(DATAPATH_SEEDS); do \
 	  echo "sim: $* seed $$seed"; \
-	  $(call SIM_RUN,$(DATAPATH_FILES),$*,$$seed,$(DATAPATH_DIR)/$*.sv) \
+	  $(call SIM_RUN,$(DATAPATH_FILES),$*,$$seed,$(DATAPATH_DIR)/$*.sv $(DATAPATH_ARGS)) \
 	    > $(DATAPATH_BUILD)/$*-$$seed.log 2>&1 || { tail -20 $(DATAPATH_BUILD)/$*-$$seed.log; exit 1; }; \
 	  grep -q "^$*: PASS" $(DATAPATH_BUILD)/$*-$$seed.log || { tail -20 $(DATAPATH_BUILD)/$*-$$seed.log; exit 1; }; \
 	  tail -2 $(DATAPATH_BUILD)/$*-$$seed.log; \

@@ -48,6 +48,8 @@ module fme_tb_axi_memory
 
   logic [AXI_DATA_W-1:0] mem[longint unsigned];
   bit error_line[longint unsigned];
+  int error_write[longint unsigned];
+  int line_writes[longint unsigned];
   int unsigned seed_state = 32'h1234_5678;
   longint unsigned cycle = 0;
 
@@ -57,6 +59,18 @@ module fme_tb_axi_memory
   int read_beat = 0;
   int write_beat = 0;
   logic write_err = 1'b0;
+
+  // write-response latency, B backpressure and the ready of AR, AW and W, plusargs
+  // +write_latency=N, +write_response_percent=P and +ready_percent=P
+  int write_latency = 0;
+  int write_response_percent = 100;
+  int ready_percent = READY_PERCENT;
+
+  initial begin
+    void'($value$plusargs("write_latency=%d", write_latency));
+    void'($value$plusargs("ready_percent=%d", ready_percent));
+    void'($value$plusargs("write_response_percent=%d", write_response_percent));
+  end
 
   int writes_seen = 0;
   int write_log_beats[$];
@@ -90,6 +104,11 @@ module fme_tb_axi_memory
     error_line[addr>>5] = 1'b1;
   endfunction
 
+  // error on one write of a line only, counted from 1
+  function automatic void mark_error_write(longint unsigned addr, int occurrence);
+    error_write[addr>>5] = occurrence;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arready <= 1'b0;
@@ -114,33 +133,40 @@ module fme_tb_axi_memory
         write_log_addr.push_back(awaddr);
         write_log_beats.push_back(int'(awlen) + 1);
       end
-      arready <= chance(READY_PERCENT);
-      awready <= chance(READY_PERCENT);
+      arready <= chance(ready_percent);
+      awready <= chance(ready_percent);
 
       // write data, matched to the oldest address
       if (wvalid && wready) begin
         burst_t head;
+        longint unsigned line_key;
         if (write_queue.size() == 0) $fatal(1, "memory: W beat earlier its AW is not modelled");
         head = write_queue[0];
         write_line(head.addr + 32 * write_beat, wdata);
         if (error_line.exists((head.addr + 32 * write_beat) >> 5)) write_err = 1'b1;
+        line_key = (head.addr + 32 * write_beat) >> 5;
+        line_writes[line_key]++;
+        if (error_write.exists(line_key) && error_write[line_key] == line_writes[line_key])
+          write_err = 1'b1;
         write_beat++;
         if (wlast != (write_beat == head.beats))
           $error("memory: wlast on beat %0d of %0d", write_beat, head.beats);
         if (write_beat == head.beats) begin
           responses.push_back('{id: head.id, err: write_err,
-                              due: cycle + $urandom_range(B_DELAY_MAX)});
+                              due: cycle + write_latency + $urandom_range(B_DELAY_MAX)});
           void'(write_queue.pop_front());
           write_beat = 0;
           write_err  = 1'b0;
           writes_seen++;
         end
       end
-      wready <= chance(READY_PERCENT) && (write_queue.size() > 0 || (awvalid && awready));
+      wready <= chance(ready_percent) && (write_queue.size() > 0 || (awvalid && awready));
 
       // responses, in order for one ID and in any order across IDs
       if (bvalid && bready) bvalid <= 1'b0;
-      if (!bvalid || bready) begin
+      if ((!bvalid || bready) && (write_response_percent >= 100 || chance(
+              write_response_percent
+          ))) begin
         int pick;
         pick = -1;
         for (int index = 0; index < responses.size(); index++) begin

@@ -269,6 +269,11 @@ module tb_fme_axi_manager;
   int responses = 0;
   int response_count[1 << AXI_ID_W];
   int aw_sent_count[1 << AXI_ID_W];
+  int writes_open = 0;
+  int writes_open_peak = 0;
+  int write_held = 0;
+  bit aw_stalled_q = 1'b0;
+  bit w_stalled_q = 1'b0;
 
   function automatic logic [AXI_DATA_W-1:0] write_value(longint unsigned addr, int serial);
     logic [AXI_DATA_W-1:0] value;
@@ -313,6 +318,18 @@ module tb_fme_axi_manager;
         wr_w_last  <= (write_beat == write_data_plan[0].beats - 1);
         write_serial++;
       end
+      // Writes open on the bus, and cycles in which the write client waits though its bus
+      // channel stalled neither in this cycle nor the one before, which fills the skid.
+      // The write path keeps no count of open writes, so the response latency must never
+      // hold it.
+      writes_open = writes_open + int'(awvalid && awready) - int'(bvalid && bready);
+      if (writes_open > writes_open_peak) writes_open_peak = writes_open;
+      if ((wr_aw_valid && !wr_aw_ready && !(awvalid && !awready) && !aw_stalled_q) ||
+          (wr_w_valid && !wr_w_ready && !(wvalid && !wready) && !w_stalled_q)) begin
+        write_held++;
+      end
+      aw_stalled_q = awvalid && !awready;
+      w_stalled_q  = wvalid && !wready;
       if (wr_b_valid) begin
         responses++;
         response_count[wr_b_id]++;
@@ -359,6 +376,12 @@ module tb_fme_axi_manager;
              READS_OUTSTANDING_MAX);
       errors++;
     end
+    if (write_held != 0) begin
+      $error("tb: write client held %0d cycles with the bus ready", write_held);
+      errors++;
+    end
+    $display("tb_fme_axi_manager: peak writes open %0d, write client held %0d cycles",
+             writes_open_peak, write_held);
     $display(
         "tb_fme_axi_manager: %0d reads, %0d writes, peak outstanding %0d, %0d cycles, %0d errors",
         4 * RequestsPerClient, responses, outstanding_max, cycle, errors);
