@@ -374,6 +374,29 @@ module tb_fme;
     return int'(parse_number(word, ok));
   endfunction
 
+  // one status or several joined by "|", where timing decides which event reaches a picture first
+  function automatic int status_set(string word, output bit ok);
+    int set = 0;
+    int first = 0;
+    ok = word.len() > 0;
+    for (int index = 0; index <= word.len(); index++)
+      if (index == word.len() || word.getc(index) == "|") begin
+        bit part_ok;
+        int code = status_code(word.substr(first, index - 1), part_ok);
+        if (!part_ok || code < 0 || code > 15) ok = 1'b0;
+        else set |= 1 << code;
+        first = index + 1;
+      end
+    return set;
+  endfunction
+
+  function automatic string status_names(int set);
+    string text = "";
+    for (int code = 0; code < 16; code++)
+      if (set[code]) text = text == "" ? $sformatf("%0d", code) : $sformatf("%s|%0d", text, code);
+    return text;
+  endfunction
+
   function automatic bit config_valid(config_t config_value);
     return config_value.width % 8 == 0 && config_value.height % 8 == 0 && config_value.width >= 64 &&
            config_value.height >= 64 && config_value.width <= BUILD_MAX_WIDTH &&
@@ -840,7 +863,7 @@ module tb_fme;
   // Tasks inlined by Verilator keep their string variables in the module, so host threads
   // waiting in one task at the same time would share them. Every task that holds a string
   // across a wait is kept out of line.
-  task automatic wait_completion(int ctx, longint poc, int status, int ctus, bit any_ctus);
+  task automatic wait_completion(int ctx, longint poc, int statuses, int ctus, bit any_ctus);
     /* verilator no_inline_task */
     completion_t entry;
     string key = picture_key(ctx, poc);
@@ -857,10 +880,10 @@ module tb_fme;
     if (entry.status != 0)
       $display("completion: context %0d POC %0d status %0d with %0d CTUs done at cycle %0d", ctx, entry.poc,
                entry.status, entry.ctus_done, cycle);
-    check(entry.poc == poc && entry.status == status &&
+    check(entry.poc == poc && statuses[entry.status] &&
           (any_ctus ? ctus < 0 || entry.ctus_done < ctus : entry.ctus_done == ctus),
-          $sformatf("completion of context %0d: POC %0d status %0d CTUs %0d, expected POC %0d status %0d CTUs %0s",
-                    ctx, entry.poc, entry.status, entry.ctus_done, poc, status,
+          $sformatf("completion of context %0d: POC %0d status %0d CTUs %0d, expected POC %0d status %0s CTUs %0s",
+                    ctx, entry.poc, entry.status, entry.ctus_done, poc, status_names(statuses),
                     !any_ctus ? $sformatf("%0d", ctus) : ctus < 0 ? "any" : $sformatf("below %0d", ctus)));
     if (pictures.exists(key) && !pictures[key].completed && entry.poc == poc)
       check_failed_writes(key, entry.status, entry.ctus_done);
@@ -1417,7 +1440,7 @@ module tb_fme;
         bit number_ok;
         longint value;
         if (command == "wait" && index == 3) begin
-          value = longint'(status_code(words[index], number_ok));
+          value = longint'(status_set(words[index], number_ok));
         end else if (command == "wait" && index == 4 && words[index] inside {"*", "-", "x", "any"}) begin
           any_ctus = 1'b1;
           number_ok = 1'b1;
