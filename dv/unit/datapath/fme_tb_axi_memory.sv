@@ -48,7 +48,7 @@ module fme_tb_axi_memory
 
   logic [AXI_DATA_W-1:0] mem[longint unsigned];
   bit error_line[longint unsigned];
-  int error_write[longint unsigned];
+  bit error_write[longint unsigned][int];
   int line_writes[longint unsigned];
   int unsigned seed_state = 32'h1234_5678;
   longint unsigned cycle = 0;
@@ -106,7 +106,7 @@ module fme_tb_axi_memory
 
   // error on one write of a line only, counted from 1
   function automatic void mark_error_write(longint unsigned addr, int occurrence);
-    error_write[addr>>5] = occurrence;
+    error_write[addr>>5][occurrence] = 1'b1;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -146,7 +146,7 @@ module fme_tb_axi_memory
         if (error_line.exists((head.addr + 32 * write_beat) >> 5)) write_err = 1'b1;
         line_key = (head.addr + 32 * write_beat) >> 5;
         line_writes[line_key]++;
-        if (error_write.exists(line_key) && error_write[line_key] == line_writes[line_key])
+        if (error_write.exists(line_key) && error_write[line_key].exists(line_writes[line_key]))
           write_err = 1'b1;
         write_beat++;
         if (wlast != (write_beat == head.beats))
