@@ -37,6 +37,12 @@ SIM_VERILATE_BIN    = $(2)/V$(1)
 SYN_LINT_FLAGS ?= --rules chip --no-latches
 SYN_LINT        = $(GATESYN) lint --top $(2) $(SYN_LINT_FLAGS) $(addprefix -f ,$(1)) $(3)
 
+# synthesis lint that also fails on a warning not waived in SYN_LINT_WAIVERS, on an
+# unreadable line of its output and on a waiver without a reason, its output in the log
+# $(call SYN_LINT_CHECKED,<file lists>,<top>,<log>,<extra options>)
+SYN_LINT_WAIVERS ?= tools/syn_lint_waivers.tsv
+SYN_LINT_CHECKED  = python3 tools/syn_lint_check.py $(SYN_LINT_WAIVERS) $(3) $(call SYN_LINT,$(1),$(2),$(4))
+
 # synthesis
 # SYN_LIBS is set by the flow settings, with the macro libraries last.
 # $(call SYN,<file lists>,<top>,<sdc>,<netlist>,<stages folder>,<extra options>)
