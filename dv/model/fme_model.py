@@ -685,6 +685,7 @@ class Context:
         self.next_epoch = 0
         self.geometry_key = None
         self.last_failed = False
+        self.last_searched = False
         self.deferred = []
         self.rejected = 0
 
@@ -836,7 +837,7 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
             geometry = Geometry(cfg["width"], cfg["height"])
             flags = op["flags"]
             ref_use = [int(bool(flags >> r & 1) and r < cfg["refs"] and not first) for r in range(2)]
-            colmv_use = bool(flags >> 2 & 1) and not first and not ctx.last_failed
+            colmv_use = bool(flags >> 2 & 1) and not first and not ctx.last_failed and ctx.last_searched
             refs = [None, None]
             for r in range(2):
                 if ref_use[r]:
@@ -882,6 +883,8 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
             outputs[("field", field_base)] = [c.field for c in picture.results]
             completions.append((op["ctx"], op["poc"], STATUS[status], done))
             ctx.last_failed = status != "OK"
+            # a picture that searched nothing leaves a field of zero vectors, which the next one does not use
+            ctx.last_searched = any(ref_use)
     return pictures, beats, notify, completions
 
 

@@ -441,6 +441,29 @@ def test_write_error_on_middle_ctu():
         assert len(held) == 16 * 4 + sum(len(c.record) for c in pictures[0].results[:2])
 
 
+def test_colocated_field_needs_a_searching_predecessor():
+    width, height = 128, 64
+    ramp = np.add.outer(5 * np.arange(height), 11 * np.arange(width + 8)) % 1024
+    planes = {512 * (k + 1): ramp[:, 4 * k:4 * k + width] for k in range(4)}
+    cfg = {"width": width, "height": height, "range_x": 16, "range_y": 8, "refs": 1, "thr_h": 4, "thr_v": 1}
+    operations = [{"op": "cfg", "ctx": 0, "cfg": cfg}, {"op": "qp", "ctx": 0, "qp": 30, "row": (65470, 65523, 480)},
+                  {"op": "commit", "ctx": 0}]
+    out = [(1 << 20) * (k + 1) for k in range(4)]
+    # the first picture searches nothing, so the second leaves the field out, and a third submitted
+    # without its reference keeps the fourth from the field
+    for third_flags, used in ((5, [False, False, True, True]), (4, [False, False, True, False])):
+        submits = []
+        for k in range(4):
+            flags = 0 if k == 0 else (third_flags if k == 2 else 5)
+            previous = out[k - 1] if k else 0
+            submits.append({"op": "submit", "ctx": 0, "poc": k, "qp": 30, "flags": flags, "src": 512 * (k + 1),
+                            "ref": [512 * k, 0], "ref_dec": [previous + 3072 * 2, 0], "colmv": previous + 2560 * 2,
+                            "out": out[k]})
+        pictures = model.run_jobs(operations + submits, planes)[0]
+        assert [p.colmv_use for p in pictures] == used, third_flags
+        assert [any(p.ref_use) for p in pictures] == [False, True, third_flags == 5, True]
+
+
 def test_descriptor_read_error_never_runs():
     cfg = {"width": 64, "height": 64, "range_x": 16, "range_y": 8, "refs": 1, "thr_h": 4, "thr_v": 1}
     submit = {"op": "submit", "ctx": 0, "poc": 3, "qp": 60, "flags": 0, "src": 1, "ref": [0, 0],
