@@ -257,22 +257,10 @@ LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 # The temporal classifier is left out of PNR_BLOCKS. Since the result handoff cut its
 # pins to 5,593 it takes the common config, with which the router still left shorts.
-# The decision unit registers its wide analysis and temporal inputs right at the ports,
-# and its clock tree is about 200 ps long at the slow corner. Every such register then
-# needs hold buffers, about twice the flow's limit, so a second hold repair with a larger
-# budget follows the tree, and the core is larger to make room for the buffers.
-PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) \
-                         HOLD_BUFFER_PERCENT=60
-# The window cache is left out of PNR_BLOCKS. These are the settings of its second
-# attempt. Its clock tree is about 1.2 ns long at the slow corner across a 1.4 mm die,
-# so every register behind an input port missed hold by up to 1.15 ns before repair, and
-# BUFx2 chains long enough for that did not fit the rows. The library's hold buffers
-# (HB*xp67) are freed for it and the larger hold repair follows the tree. Hold then met
-# at both corners, but the padded input paths that pass through logic missed setup by
-# up to 79.3 ps at WC.
-PNR_FLOW_fme_window ?= POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60 \
-                       DONT_USE_CELLS='*x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
-                       N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*'
+# The window cache is left out of PNR_BLOCKS. Its clock tree is about 1.2 ns long at
+# the slow corner across a 1.4 mm die. It takes the common config, since its ports are
+# timed against a neighbour clock as late as that tree.
+PNR_FLOW_fme_window ?=
 # The source fetch is left out of PNR_BLOCKS. These are the settings of its second
 # attempt, a wider halo across the pins of its 48 register-file macros and a larger
 # core, and the router still failed at those pins.
@@ -289,22 +277,19 @@ PNR_PARAMS_fme_job ?= CONTEXTS=4 MAX_WIDTH=1920 MAX_HEIGHT=1080
 PNR_PARAMS_fme_motion_coarse ?= ENGINES=4
 PNR_PARAMS_fme_motion_refine ?= ENGINES=4
 PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
-# Each SAD engine registers its 5,120 sample inputs right at the ports, the decision
-# unit's case, so it takes the same second hold repair and larger core.
-PNR_FLOW_fme_motion_sad_engine ?= CORE_UTILIZATION=38 POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) \
-                                  HOLD_BUFFER_PERCENT=60
 # The coarse search drives the reference tiles of all four engines, 15,984 pins in all,
 # which need about twice the perimeter of a core at the common utilization. Its pins
-# therefore take a second pair of layers in a larger core, and its tile register behind
-# 2,560 input ports takes the SAD engine's hold repair. Since the decimated read hold, a
-# core sized for 25% left three router violations beside its pins, so it is sized for 22%.
-PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=22 \
-                              POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60
+# therefore take a second pair of layers in a larger core. Since the decimated read
+# hold, a core sized for 25% left three router violations beside its pins, so it is
+# sized for 22%.
+PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=22
 # The refinement drives the reference and source tiles of all four engines, 29,670
 # pins, and loads its patch and source banks straight from its row ports, so it takes
-# the coarse search's pin layers and the second hold repair.
+# the coarse search's pin layers. Its second hold repair (HOLD_BUFFER_PERCENT) dates
+# from the budget that timed ports against an unbuffered clock, and it has not been laid
+# out since the ports follow the tree.
 PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
-                              POST_CTS_TCL=$(abspath syn/layout/hold_repair.tcl) HOLD_BUFFER_PERCENT=60
+                              HOLD_BUFFER_PERCENT=60
 # The refinement's window request indexes its three-entry predictor arrays with the load
 # step's predictor field, which the sequencer never sets to 3 but a register state of the
 # proof can. The reference gives x there, which the proof lets stand for any value.

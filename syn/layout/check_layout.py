@@ -44,11 +44,25 @@ def unrouted_nets(def_path):
     return unrouted
 
 
+def hold_buffers(netlist_path):
+    if not netlist_path.is_file():
+        fail(f"missing netlist {netlist_path}")
+    text = netlist_path.read_text()
+    return len(re.findall(r"^\s*\S+\s+hold[0-9]+\s*\(", text, re.M))
+
+
 def corner_slacks(log_path):
     if not log_path.is_file():
         fail(f"missing timing log {log_path}")
     slacks = {}
+    trees = {}
     for line in log_path.read_text().splitlines():
+        if line.startswith("tree "):
+            match = re.fullmatch(r"tree (WC|BC) ([0-9]+\.[0-9]+) ([0-9]+\.[0-9]+)", line.strip())
+            if not match or match.group(1) in trees:
+                fail(f"unparsed or repeated line in {log_path}: {line}")
+            trees[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            continue
         if not line.startswith("corner "):
             continue
         match = re.fullmatch(r"corner (WC|BC) (setup|hold) (-?[0-9]+\.[0-9])", line.strip())
@@ -57,12 +71,14 @@ def corner_slacks(log_path):
         key = (match.group(1), match.group(2))
         if key in slacks:
             fail(f"second {key[1]} slack at {key[0]} in {log_path}")
+        if key[0] not in trees:
+            fail(f"{key[1]} slack at {key[0]} before its clock tree in {log_path}")
         slacks[key] = float(match.group(3))
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 fail(f"no {check} slack at {corner} in {log_path}")
-    return slacks
+    return slacks, trees
 
 
 def main():
@@ -81,11 +97,13 @@ def main():
     macros = metric(finish, "finish__design__instance__count__macros", finish_path)
     cells = metric(finish, "finish__design__instance__count__stdcell", finish_path)
     unrouted = unrouted_nets(results / "6_final.def")
-    slacks = corner_slacks(timing_log)
+    holds = hold_buffers(results / "6_final.v")
+    slacks, trees = corner_slacks(timing_log)
 
-    print(f"{design}: cells {cells}, area {area:.1f} um2, macros {macros}, "
+    print(f"{design}: cells {cells}, hold buffers {holds}, area {area:.1f} um2, macros {macros}, "
           f"drc {drc}, unrouted nets {len(unrouted)}, "
-          + ", ".join(f"{c} {k} {v:.1f} ps" for (c, k), v in sorted(slacks.items())))
+          + ", ".join(f"{c} {k} {v:.1f} ps" for (c, k), v in sorted(slacks.items()))
+          + ", " + ", ".join(f"tree {c} {a:.1f} to {b:.1f} ps" for c, (a, b) in sorted(trees.items())))
     problems = []
     if drc != 0:
         problems.append(f"{drc} routing DRC violations")

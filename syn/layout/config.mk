@@ -34,3 +34,7 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # built at the slow one
 export HOLD_SLACK_MARGIN  = 40
 export SETUP_SLACK_MARGIN = 0
+
+# the neighbour clock of the ports takes the tree's latency before repair
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(LAYOUT_DIR)post_cts.tcl

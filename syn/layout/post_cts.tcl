@@ -1,0 +1,13 @@
+# timing repair after the clock tree
+# The flow's own repair after the tree is skipped (SKIP_CTS_REPAIR_TIMING), because
+# it would run before the neighbour clock takes the tree's insertion delay.
+source [file join [file dirname [info script]] port_clock.tcl]
+align_port_clock WC BC
+repair_timing_helper
+detailed_placement
+check_placement -verbose
+
+# larger hold repair, where HOLD_BUFFER_PERCENT is set
+if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
+  source [file join [file dirname [info script]] hold_repair.tcl]
+}
