@@ -847,15 +847,17 @@ with the running best.
 Refinement
 ^^^^^^^^^^
 
-The predictors are formed in ``fme_motion`` from the coarse best and the
-first two of the left candidate (A1), the above candidate (B0, B1, B2 in that
-order, skipped when equal to A1), the centre block's co-located vector and
-zero. They are clamped to the range and counted without duplicates. The left
-and above selection of both references is registered in ``listed_x_q`` and
-``listed_y_q`` from the snapshot, the CTU head and the co-located centre,
-which do not change between the co-located step and the end of the CTU, and
-the coarse best is clamped as it is stored. A load therefore only compares the
-coarse best with the two listed vectors. The refinement
+The predictors are formed in ``fme_motion``. P0 is the coarse best. P1 is
+the first available of the spatial candidates A1, B0, B1 and B2, taken from
+the snapshot in that order, or zero when none is available. P2 is the centre
+block's co-located vector when the co-located field is used, and otherwise the
+next available spatial candidate after P1, or zero. The predictors are
+clamped to the range and counted without duplicates. P1 and P2 of both
+references are registered in ``listed_x_q`` and ``listed_y_q`` from the
+snapshot, the CTU head and the co-located centre, which do not change between
+the co-located step and the end of the CTU, and the coarse best is clamped as
+it is stored. A load therefore only compares the coarse best with the two
+listed vectors. The refinement
 walks steps in the order group, band, predictor. A band is 16 source rows. In
 the large build the four engines take the four 16-column stripes of a band at
 once, and in the small build the single engine takes one stripe (group) per
@@ -871,6 +873,15 @@ and keeps ``win_me_full_req_ready`` off the path to the source fetch. The
 compute sequencer runs the 49 offsets of the step, one a cycle, from the other
 bank. Banks alternate across steps and across jobs, so the next reference's
 first patch loads during the last step of the current one.
+
+Every read of the three predictors and of the patch stays inside its array.
+Predictor code 3, which the compute sequencer holds after a job's last step,
+reads the third predictor. An offset code of 7 never occurs, and a patch
+index past the last row or column that it would give is clamped to that row
+or column. The search vectors travel to the partition unit in their own
+pipeline beside the band, group and offset fields, so the band and group
+decodes never depend on the vector line buffer's RAM, whose read data is
+undefined between reads.
 
 ``fme_motion_partition`` masks blocks outside the picture and turns each
 offset's block SADs into candidates for all 169 partitions. 16x16 types are

@@ -465,53 +465,51 @@ module fme_motion
     end
   end
 
-  // Left and above candidates are taken a cycle ahead of any load from the snapshot,
-  // the CTU context and the co-located centre, which hold still from the co-located step
-  // to the end of the CTU. A load needs a finished coarse search, so it comes later.
+  // Spatial candidates are taken a cycle ahead of any load from the snapshot, the CTU
+  // context and the co-located centre, which hold still from the co-located step to the end
+  // of the CTU. A load needs a finished coarse search, so it comes later.
   always_comb begin
     logic [2:0] left_index;
     logic [2:0] above_index;
-    mv_t left_candidate;
-    mv_t above_candidate;
-    logic above_differs;
+    mv_t [3:0] spatial;
+    mv_component_t first_x;
+    mv_component_t first_y;
+    mv_component_t second_x;
+    mv_component_t second_y;
     left_index = 3'((ctu_q.tag.height_in - IN_CTU_W'(1)) >> 3);
     above_index = 3'((ctu_q.tag.width_in - IN_CTU_W'(1)) >> 3);
 
     for (int r = 0; r < REF_COUNT; r++) begin
-      // left candidate A1, above candidate B0, B1, B2
-      left_candidate = snapshot.left[r][left_index];
-      above_candidate = '0;
-      if (snapshot.above_right[r].valid && (ctu_q.tag.width_in == IN_CTU_W'(CTU_SIZE))) begin
-        above_candidate = snapshot.above_right[r];
-      end else if (snapshot.above[r][above_index].valid) begin
-        above_candidate = snapshot.above[r][above_index];
-      end else if (snapshot.above_left[r].valid) begin
-        above_candidate = snapshot.above_left[r];
-      end
-      above_differs = (above_candidate.mvx != left_candidate.mvx) ||
-          (above_candidate.mvy != left_candidate.mvy);
+      // A1, B0, B1, B2
+      spatial[0] = snapshot.left[r][left_index];
+      spatial[1] = snapshot.above_right[r];
+      spatial[1].valid = snapshot.above_right[r].valid &&
+          (ctu_q.tag.width_in == IN_CTU_W'(CTU_SIZE));
+      spatial[2] = snapshot.above[r][above_index];
+      spatial[3] = snapshot.above_left[r];
 
-      // first two of left, above, co-located, zero
-      if (left_candidate.valid) begin
-        listed_x[r][0] = left_candidate.mvx;
-        listed_y[r][0] = left_candidate.mvy;
-        if (above_candidate.valid && above_differs) begin
-          listed_x[r][1] = above_candidate.mvx;
-          listed_y[r][1] = above_candidate.mvy;
-        end else begin
-          listed_x[r][1] = centre_q[r].mvx;
-          listed_y[r][1] = centre_q[r].mvy;
+      // first and second available, walked from the back
+      first_x  = '0;
+      first_y  = '0;
+      second_x = '0;
+      second_y = '0;
+      for (int c = 3; c >= 0; c--) begin
+        if (spatial[c].valid) begin
+          second_x = first_x;
+          second_y = first_y;
+          first_x  = spatial[c].mvx;
+          first_y  = spatial[c].mvy;
         end
-      end else if (above_candidate.valid) begin
-        listed_x[r][0] = above_candidate.mvx;
-        listed_y[r][0] = above_candidate.mvy;
+      end
+
+      listed_x[r][0] = first_x;
+      listed_y[r][0] = first_y;
+      if (ctu_q.colmv_used) begin
         listed_x[r][1] = centre_q[r].mvx;
         listed_y[r][1] = centre_q[r].mvy;
       end else begin
-        listed_x[r][0] = centre_q[r].mvx;
-        listed_y[r][0] = centre_q[r].mvy;
-        listed_x[r][1] = '0;
-        listed_y[r][1] = '0;
+        listed_x[r][1] = second_x;
+        listed_y[r][1] = second_y;
       end
 
       for (int p = 0; p < 2; p++) begin

@@ -327,7 +327,7 @@ module fme_motion_coarse
         if (ENGINES > 1) begin
           coarse_engine_reference[e][i] = window_q[i+e];
         end else begin
-          coarse_engine_reference[e][i] = window_q[i+int'(launch_meta_q.lane)];
+          coarse_engine_reference[e][i] = window_q[i+32'(launch_meta_q.lane)];
         end
       end
     end
@@ -366,7 +366,7 @@ module fme_motion_coarse
   for (genvar e = 0; e < ENGINES; e++) begin : g_lane
     assign lane_dx[e] = lane_meta.dx;
     assign lane_dy[e] = lane_meta.dy_base +
-        mv_component_t'((ENGINES > 1) ? e : int'(lane_meta.lane));
+        ((ENGINES > 1) ? mv_component_t'(e) : mv_component_t'(lane_meta.lane));
 
     fme_motion_tie_key #(
         .KEY_W(KEY_W)

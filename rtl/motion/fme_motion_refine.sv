@@ -44,6 +44,7 @@ module fme_motion_refine
   localparam int GROUPS = STRIPES / ENGINES;
   localparam int ENGINE_LATENCY = 4;
   localparam int FULL_COORD_W = PIC_DIM_W + 1;
+  localparam int PATCH_INDEX_W = $clog2(PATCH_COLUMNS);
 
   typedef logic signed [FULL_COORD_W-1:0] full_coord_t;
   typedef logic [PATCH_ROWS-1:0][PATCH_COLUMNS-1:0][SAMPLE_W-1:0] patch_t;
@@ -69,12 +70,15 @@ module fme_motion_refine
   } source_meta_t;
 
   typedef struct packed {
-    logic [1:0]    band;
-    logic [1:0]    group;
-    logic [5:0]    offset;
-    mv_component_t vector_x;
-    mv_component_t vector_y;
+    logic [1:0] band;
+    logic [1:0] group;
+    logic [5:0] offset;
   } launch_meta_t;
+
+  typedef struct packed {
+    mv_component_t x;
+    mv_component_t y;
+  } launch_vector_t;
 
   // job parameters, taken by the loads first and by the compute when it starts
   logic job_ref_q;
@@ -133,10 +137,12 @@ module fme_motion_refine
   logic compute_step_last;
   step_t compute_step_next;
   launch_meta_t launch_meta;
+  launch_vector_t launch_vector;
 
   // engine metadata
   logic [ENGINE_LATENCY-1:0] engine_meta_valid_q;
   launch_meta_t engine_meta_q[ENGINE_LATENCY];
+  launch_vector_t engine_vector_q[ENGINE_LATENCY];
   logic [STRIPES-1:0] partition_stripe_valid;
   logic [STRIPES-1:0][3:0][BLOCK_SAD_W-1:0] partition_sad;
   logic partition_busy;
@@ -157,6 +163,21 @@ module fme_motion_refine
       next.group = step.group + 2'd1;
     end
     return next;
+  endfunction
+
+  // Index 3 reads the last predictor. The compute step moves to it after a job's last
+  // step, and the read must stay inside the three entries.
+  function automatic mv_component_t pick_predictor(mv_component_t [2:0] vectors,
+                                                   logic [1:0] index);
+    return index[1] ? vectors[2] : vectors[index[0]];
+  endfunction
+
+  // The offsets stop at 6. Code 7 never occurs, and the clamp keeps its reads in the patch.
+  function automatic logic [PATCH_INDEX_W-1:0] patch_index(
+      logic [PATCH_INDEX_W-1:0] start, logic [2:0] offset, logic [PATCH_INDEX_W-1:0] last);
+    logic [PATCH_INDEX_W-1:0] index;
+    index = start + PATCH_INDEX_W'(offset);
+    return (index > last) ? last : index;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -225,8 +246,8 @@ module fme_motion_refine
     end
   end
 
-  assign load_vector_x = job_predictor_x_q[load_step_q.predictor];
-  assign load_vector_y = job_predictor_y_q[load_step_q.predictor];
+  assign load_vector_x = pick_predictor(job_predictor_x_q, load_step_q.predictor);
+  assign load_vector_y = pick_predictor(job_predictor_y_q, load_step_q.predictor);
 
   assign me_win_full_req_valid = load_active_q;
   assign me_win_full_req.ref_sel = job_ref_q;
@@ -349,9 +370,9 @@ module fme_motion_refine
   assign launch_meta.band = compute_step_q.band;
   assign launch_meta.group = compute_step_q.group;
   assign launch_meta.offset = compute_offset_q;
-  assign launch_meta.vector_x = compute_predictor_x_q[compute_step_q.predictor] +
+  assign launch_vector.x = pick_predictor(compute_predictor_x_q, compute_step_q.predictor) +
       mv_component_t'(compute_offset_x_q) - mv_component_t'(REFINE_RADIUS);
-  assign launch_meta.vector_y = compute_predictor_y_q[compute_step_q.predictor] +
+  assign launch_vector.y = pick_predictor(compute_predictor_y_q, compute_step_q.predictor) +
       mv_component_t'(compute_offset_y_q) - mv_component_t'(REFINE_RADIUS);
 
   // shared engines, one 16-column stripe each
@@ -360,8 +381,11 @@ module fme_motion_refine
       for (int i = 0; i < DEC_TILE; i++) begin
         for (int j = 0; j < DEC_TILE; j++) begin
           refine_engine_reference[e][i][j] =
-              patch_q[compute_bank_q][int'(compute_offset_y_q) + i]
-                     [((ENGINES > 1) ? e * DEC_TILE : 0) + int'(compute_offset_x_q) + j];
+              patch_q[compute_bank_q]
+                     [patch_index(PATCH_INDEX_W'(i), compute_offset_y_q,
+                                  PATCH_INDEX_W'(PATCH_ROWS - 1))]
+                     [patch_index(PATCH_INDEX_W'(((ENGINES > 1) ? e * DEC_TILE : 0) + j),
+                                  compute_offset_x_q, PATCH_INDEX_W'(PATCH_COLUMNS - 1))];
           refine_engine_source[e][i][j] =
               source_q[compute_bank_q][i][((ENGINES > 1) ? e * DEC_TILE : 0) + j];
         end
@@ -379,10 +403,15 @@ module fme_motion_refine
     end
   end
 
+  // The vectors are piped apart from the step fields. They descend from the line buffer's
+  // RAM, whose read data is unknown between reads, and an unknown field would make the
+  // whole entry unknown to the band and group decodes.
   always_ff @(posedge clk) begin
-    engine_meta_q[0] <= launch_meta;
+    engine_meta_q[0]   <= launch_meta;
+    engine_vector_q[0] <= launch_vector;
     for (int s = 1; s < ENGINE_LATENCY; s++) begin
-      engine_meta_q[s] <= engine_meta_q[s-1];
+      engine_meta_q[s]   <= engine_meta_q[s-1];
+      engine_vector_q[s] <= engine_vector_q[s-1];
     end
   end
 
@@ -410,8 +439,8 @@ module fme_motion_refine
       .refine_partition_sad     (partition_sad),
       .refine_partition_band    (engine_meta_q[ENGINE_LATENCY-1].band),
       .refine_partition_offset  (engine_meta_q[ENGINE_LATENCY-1].offset),
-      .refine_partition_vector_x(engine_meta_q[ENGINE_LATENCY-1].vector_x),
-      .refine_partition_vector_y(engine_meta_q[ENGINE_LATENCY-1].vector_y),
+      .refine_partition_vector_x(engine_vector_q[ENGINE_LATENCY-1].x),
+      .refine_partition_vector_y(engine_vector_q[ENGINE_LATENCY-1].y),
       .refine_partition_anchor_x(compute_anchor_x_q),
       .refine_partition_anchor_y(compute_anchor_y_q),
       .refine_partition_columns (compute_block_columns_q),

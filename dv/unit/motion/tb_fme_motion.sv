@@ -12,6 +12,9 @@ module tb_fme_motion;
   localparam int FULL_RANGE_CYCLES = (ENGINES > 1) ? 2406 : 9094;
   localparam int SWEEP_RANGE_X[8] = '{0, 4, 8, 12, 16, 24, 28, 32};
   localparam int SWEEP_RANGE_Y[8] = '{36, 20, 60, 44, 28, 52, 64, 12};
+  localparam int COLOCATED_MOTION[6][2] = '{
+      '{20, 8}, '{-24, 12}, '{36, -16}, '{-40, -20}, '{8, 24}, '{-8, -24}
+  };
 
   typedef struct {
     string name;
@@ -239,8 +242,10 @@ module tb_fme_motion;
     cry = cur.range_y / 4;
     for (int r = 0; r < 2; r++) begin
       int ax, ay, cbx, cby, best, count;
-      int left_x, left_y, above_x, above_y, listed;
-      bit left_ok, above_ok;
+      int spatial_x[4];
+      int spatial_y[4];
+      bit spatial_ok[4];
+      int listed;
       int px[3];
       int py[3];
       int sad8[8][8];
@@ -293,42 +298,44 @@ module tb_fme_motion;
       // predictors
       px[0] = 4 * cbx;
       py[0] = 4 * cby;
-      left_ok = cx > 0;
-      if (left_ok) begin
-        left_x = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvx;
-        left_y = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvy;
+      // spatial candidates A1, B0, B1, B2 (A0 is never available)
+      spatial_ok[0] = cx > 0;
+      spatial_ok[1] = cy > 0 && w == 64 && cx + 1 < pic_cols;
+      spatial_ok[2] = cy > 0;
+      spatial_ok[3] = cx > 0 && cy > 0;
+      if (spatial_ok[0]) begin
+        spatial_x[0] = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvx;
+        spatial_y[0] = expect_part[ctu-1][r][PART_BASE_8+block_z(7, (h-1)/8)].mvy;
       end
-      above_ok = 1'b1;
-      if (cy > 0 && w == 64 && cx + 1 < pic_cols) begin
-        above_x = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvx;
-        above_y = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvy;
-      end else if (cy > 0) begin
-        above_x = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvx;
-        above_y = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvy;
-      end else begin
-        above_ok = 1'b0;
+      if (spatial_ok[1]) begin
+        spatial_x[1] = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvx;
+        spatial_y[1] = expect_part[ctu-pic_cols+1][r][PART_BASE_8+block_z(0, 7)].mvy;
       end
-      if (left_ok && above_ok && above_x == left_x && above_y == left_y) above_ok = 1'b0;
+      if (spatial_ok[2]) begin
+        spatial_x[2] = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvx;
+        spatial_y[2] = expect_part[ctu-pic_cols][r][PART_BASE_8+block_z((w-1)/8, 7)].mvy;
+      end
+      if (spatial_ok[3]) begin
+        spatial_x[3] = expect_part[ctu-pic_cols-1][r][PART_BASE_8+block_z(7, 7)].mvx;
+        spatial_y[3] = expect_part[ctu-pic_cols-1][r][PART_BASE_8+block_z(7, 7)].mvy;
+      end
+
+      // P1 the first available, P2 the co-located centre or the next available
+      px[1] = 0;
+      py[1] = 0;
+      px[2] = 0;
+      py[2] = 0;
       listed = 0;
-      if (left_ok) begin
-        px[1] = left_x;
-        py[1] = left_y;
-        listed++;
+      for (int c = 0; c < 4; c++) begin
+        if (spatial_ok[c] && listed < 2) begin
+          px[1+listed] = spatial_x[c];
+          py[1+listed] = spatial_y[c];
+          listed++;
+        end
       end
-      if (above_ok) begin
-        px[1+listed] = above_x;
-        py[1+listed] = above_y;
-        listed++;
-      end
-      if (listed < 2 && cur.colmv_use) begin
-        px[1+listed] = colmv_field[ctu][r][centre][0];
-        py[1+listed] = colmv_field[ctu][r][centre][1];
-        listed++;
-      end
-      while (listed < 2) begin
-        px[1+listed] = 0;
-        py[1+listed] = 0;
-        listed++;
+      if (cur.colmv_use) begin
+        px[2] = colmv_field[ctu][r][centre][0];
+        py[2] = colmv_field[ctu][r][centre][1];
       end
       for (int p = 0; p < 3; p++) begin
         px[p] = clamp(px[p], -cur.range_x, cur.range_x);
@@ -394,6 +401,29 @@ module tb_fme_motion;
           end
         end
       end
+
+      // the directed case must leave CTU 4's true vector to the co-located predictor alone
+      if (cur.pattern == 5 && ctu == 4) begin
+        bit isolated;
+        isolated = spatial_ok[0] && spatial_ok[1] &&
+            (spatial_x[0] != spatial_x[1] || spatial_y[0] != spatial_y[1]) &&
+            expect_part[ctu][r][PART_BASE_64].mvx == COLOCATED_MOTION[4][0] &&
+            expect_part[ctu][r][PART_BASE_64].mvy == COLOCATED_MOTION[4][1];
+        for (int p = 0; p < 2; p++) begin
+          if (abs_value(px[p] - COLOCATED_MOTION[4][0]) <= 3 &&
+              abs_value(py[p] - COLOCATED_MOTION[4][1]) <= 3) begin
+            isolated = 1'b0;
+          end
+        end
+        if (abs_value(spatial_x[1] - COLOCATED_MOTION[4][0]) <= 3 &&
+            abs_value(spatial_y[1] - COLOCATED_MOTION[4][1]) <= 3) begin
+          isolated = 1'b0;
+        end
+        if (!isolated) begin
+          $display("ERROR %s: CTU 4 does not isolate the co-located predictor", cur.name);
+          errors++;
+        end
+      end
     end
   endtask
 
@@ -419,6 +449,13 @@ module tb_fme_motion;
       motion_x[k] = next_random(2 * cur.range_x + 9) - cur.range_x - 4;
       motion_y[k] = next_random(2 * cur.range_y + 9) - cur.range_y - 4;
     end
+    // CTU 4 moves far from its left and above-right neighbours and from its anchor
+    if (cur.pattern == 5) begin
+      for (int k = 0; k < 6; k++) begin
+        motion_x[k] = COLOCATED_MOTION[k][0];
+        motion_y[k] = COLOCATED_MOTION[k][1];
+      end
+    end
     for (int r = 0; r < 2; r++) begin
       for (int y = 0; y < PIC_H_MAX; y++) begin
         for (int x = 0; x < PIC_W_MAX; x++) begin
@@ -433,6 +470,9 @@ module tb_fme_motion;
             2: value = (x < 100 + 3 * r) ? 200 : 800;
             3: value = ((x / 16 + y / 16) % 2 == 0) ? 300 : ((y > cur.height / 2) ? 301 : 700);
             4: value = noise[0][(x+y)%PIC_W_MAX];
+            // sample pairs that sum to 1024, so every decimated sample is 512
+            5: value = (x % 2 == 0) ? 512 + (noise[y][x/2] - 512) * 3 / 4 :
+                                      512 - (noise[y][x/2] - 512) * 3 / 4;
             default: begin
               value = 0;
               for (int a = -2; a <= 2; a++) begin
@@ -482,6 +522,10 @@ module tb_fme_motion;
           colmv_field[k][r][b][0] = clamp(
               motion_x[k] + next_random(9) - 4 + ((next_random(8) == 0) ? 900 : 0), -512, 511);
           colmv_field[k][r][b][1] = clamp(motion_y[k] + next_random(9) - 4, -512, 511);
+          if (cur.pattern == 5) begin
+            colmv_field[k][r][b][0] = motion_x[k] + next_random(5) - 2;
+            colmv_field[k][r][b][1] = motion_y[k] + next_random(5) - 2;
+          end
         end
       end
     end
@@ -1024,6 +1068,11 @@ module tb_fme_motion;
 
     // the longest run of decimated reads, nine passes of 30 columns with no turn between
     cases.push_back('{"longest_run", 128, 128, 28, 64, 2'b01, 0, 0, 26, 0, 0});
+
+    // The coarse search ties everywhere and the true vector of CTU 4 lies only near its
+    // co-located vector, while its left and above-right candidates are both available and
+    // differ, so only a co-located P2 finds it.
+    cases.push_back('{"colocated_only", 192, 128, 64, 32, 2'b01, 1, 5, 27, 0, 0});
 
     for (int k = 0; k < cases.size(); k++) begin
       run_case(cases[k], k % SLOT_COUNT);
