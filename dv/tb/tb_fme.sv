@@ -1092,7 +1092,9 @@ module tb_fme;
              register_read_write_cycles - same_before);
   endtask
 
-  // SUBMIT_EPOCH gives the staged epoch if one is staged, else the active one, in one read
+  // SUBMIT_EPOCH gives the staged epoch if one is staged, else the active one, in one read.
+  // On a mismatch with the accepted commits the descriptor takes the epoch they give, so one
+  // fault of the register fails its check without turning every later picture into EPOCH_ERROR.
   task automatic read_submit_epoch(int ctx, output int epoch);
     logic [31:0] value;
     lite_read(context_register(ctx, CTX_SUBMIT_EPOCH), value);
@@ -1100,10 +1102,12 @@ module tb_fme;
     if (host_abort) return;
     check(value[16] == (commit_epoch[ctx] >= 0),
           $sformatf("context %0d: SUBMIT_EPOCH 0x%08h after %0d accepted commits", ctx, value, commits_accepted[ctx]));
-    if (commit_epoch[ctx] >= 0)
+    if (commit_epoch[ctx] >= 0) begin
       check(epoch == commit_epoch[ctx],
             $sformatf("context %0d: SUBMIT_EPOCH 0x%08h, the latest accepted commit took epoch %0d", ctx, value,
                       commit_epoch[ctx]));
+      epoch = commit_epoch[ctx];
+    end
   endtask
 
   // epoch of an accepted commit: the next value, skipping the active epoch
