@@ -84,6 +84,9 @@ top level    ``tb_fme``, large and       quick_testsrc, quick_testsrc with
                                          all_contexts_busy
 ===========  ==========================  ==========================================
 
+The regs run leaves out the epoch wrap test, whose 65,536 commits take about
+4 million cycles. It runs in ``make test`` with the first seed of each build.
+
 A run counts only when it exits with status 0 and prints its testbench's own
 pass line. A run named in ``COVERAGE_KNOWN_FAILING`` (as
 ``top_large/abort_queued__latency_200``, say) is reported as a known issue

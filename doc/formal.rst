@@ -47,9 +47,12 @@ job                        tasks           properties
                            rows,           ring drain within a bound, and the
                            search          motion search is never held
 ``fme_job_context``        epochs,         epoch check, refused descriptors,
-                           binding         abort, configuration bound with the
+                           binding         abort, COMMIT never held and
+                                           rejected during the copy,
+                                           configuration bound with the
                                            epoch, staged epoch never the
-                                           active one
+                                           active one, EPOCH and CTX_STATUS
+                                           fields
 ``fme_job``                (one)           completion queue and credits, slot
                                            table
 ``fme_record_writer``      bursts,         bursts, beats, acknowledgements and
@@ -76,9 +79,9 @@ task                                    method              time (s)  result
 ``fme_window_full_ring_runs``           pdr                 41        PASS
 ``fme_window_full_ring_rows``           pdr                 6         PASS
 ``fme_window_full_ring_search``         pdr                 16        PASS
-``fme_job_context_epochs``              scorr, then pdr     29        PASS
-``fme_job_context_binding``             k-induction, k = 3  4         PASS
-``fme_job``                             k-induction, k = 8  4         PASS
+``fme_job_context_epochs``              scorr, then pdr     82        PASS
+``fme_job_context_binding``             k-induction, k = 3  5         PASS
+``fme_job``                             k-induction, k = 8  7         PASS
 ``fme_record_writer_bursts``            k-induction, k = 3  4         PASS
 ``fme_record_writer_beats``             k-induction, k = 3  3         PASS
 ``fme_record_writer_notify``            k-induction, k = 4  21        PASS
@@ -88,7 +91,8 @@ task                                    method              time (s)  result
 
 ``make formal`` ends with 16 passed, 0 failed and one known issue, the acks
 task, which is stopped at its limit of 60 s. The run shared the machine with
-other jobs, so the times are a guide only.
+other jobs, so the times are a guide only. The three job unit rows come from a
+later run of their two files alone, with 16-bit epochs.
 
 Record writer
 -------------
@@ -149,19 +153,25 @@ Job unit
 dispatch as its environment: a grant only when the context needs a
 descriptor, two beats per grant, a check only while the context is ready, and
 a fire only on a check whose epoch matched. A shadow of the specification
-follows the register writes (with their byte strobes), the commits that were
-not rejected, the staged and active epochs and the binding at dispatch. The
-epochs task asserts that the descriptor's epoch is checked exactly as the
+follows the register writes (with their byte strobes), the commits it
+accepts, the staged and active epochs and the binding at dispatch. The shadow
+accepts a commit when its fields are valid and the context's copy is not
+running, and it takes the copy's state from the context's flop that CTX_STATUS
+bit 11 reads. The epochs task asserts that a COMMIT is never held at the
+register port, that the context rejects exactly the commits the shadow does
+not accept, that the descriptor's epoch is checked exactly as the
 specification gives, that a descriptor refused for its epoch is never offered
 again and retires with EPOCH_ERROR (ABORTED while an abort is pending), that
 every descriptor leaves once, that none runs while an abort is pending, that
 every descriptor read during an abort retires as ABORTED, and that abort done
 comes only with no descriptor held, no read open and no picture in flight.
 The binding task follows one epoch, chosen freely, and asserts that a picture
-with that epoch runs under the configuration last committed with it, and that
-the staged epoch never equals the active one. Both tasks hold for any number of
-commits, so the 8-bit epoch count wraps within them, and both leave every
-configuration field and byte strobe free.
+with that epoch runs under the configuration last committed with it, that
+the staged epoch never equals the active one, and that EPOCH and bits 11, 16
+and 17 of CTX_STATUS read as the specification lays them out. Both tasks hold
+for any number of commits, so the 16-bit epoch count wraps within them, and
+both leave every configuration field and byte strobe free. The copy's length
+is not modelled, so no task bounds it.
 
 The shadow compares the epoch that the context offers at dispatch, which the
 epochs task asserts to be the epoch of the descriptor's first beat. Its commit

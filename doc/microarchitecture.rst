@@ -209,9 +209,8 @@ A register request is taken into a holding register (``job_reg_req_ready``
 is low while it is full) and decoded by context region in the next cycle. An
 address past the last context of the build is acknowledged at once and reads
 as 0. The addressed context accepts the request in that cycle, and answers one
-cycle after it accepts, unless the request is a COMMIT during the context's
-post-commit copy or a table write that must save a row while dispatch holds
-the table RAM (section Banks and the per-QP table). The
+cycle after it accepts, unless the request is a table write that must save a
+row while dispatch holds the table RAM (section Banks and the per-QP table). The
 completion-error and CTU-done pulses to the register file leave through
 flops, one cycle after the event, so no path runs through the unit from an
 input to an output.
@@ -283,19 +282,21 @@ macros lack. Keeping the edit bank in flops gives the register port its byte
 lanes and leaves the RAM port to dispatch reads and the copy, so a register
 access never waits for a dispatch.
 
-A valid commit copies the edit fields into the new staged slot in the same
-cycle and starts the copy of the 52 edit rows into it, one row a cycle. The
+A commit is valid when the edit fields pass the checks of the interface
+specification and the context's copy is not running. A valid commit copies
+the edit fields into the new staged slot in the same cycle and starts the
+copy of the 52 edit rows into it, one row a cycle. The
 edit bank keeps its contents, so software edits on top of what it committed.
 A binding in the commit cycle makes the old staged slot active, and the copy
-then targets the old active slot. The commit takes the next epoch, or the
-value after it when the next epoch equals the active one and no binding falls
-in the same cycle. A binding needs no such test, because the next epoch always
+then targets the old active slot. The commit takes the next 16-bit epoch, or
+the value after it when the next epoch equals the active one and no binding
+falls in the same cycle. A binding needs no such test, because the next epoch always
 follows the staged epoch that it makes active. The copy skips the cycle of a dispatch read
 of its context and the cycle after it, so the RAM output is held until
 dispatch has taken the row.
 
-Register reads and writes of the edit bank go ahead during the copy, and only
-a COMMIT waits for it to end. The fields are already in the staged slot. A
+Register reads and writes of the edit bank go ahead during the copy. The
+fields are already in the staged slot. A
 52-bit mask (``copied_q``) marks the rows the copy has written. A table write
 to a row not yet marked first writes that row's committed value from the
 edit flops into the RAM, in the cycle the new value enters the flops, and
@@ -307,10 +308,13 @@ the edit bank, which still holds the committed value, and a marked row from
 the RAM. Two multiplexers over the edit rows serve the register port (reads
 and saves) and the copy (copy writes and such dispatch reads).
 
-A COMMIT during the copy is held in the job unit's request register, so the
-register port takes nothing else until the copy ends. Software that commits
-twice within one copy therefore delays the register accesses of every
-context.
+A COMMIT during the copy is accepted at once and rejected, like a commit of
+invalid fields. It changes no bank or epoch, sets the commit-rejected bit of
+CTX_STATUS and raises the unit's commit-reject pulse to IRQ_STATUS. The copy
+flop (``copy_busy_q``) reads as bit 11 of CTX_STATUS, so software commits
+again once that bit is clear. The register port therefore never waits for a
+copy, and the accesses of other contexts behind such a COMMIT are not
+delayed.
 
 Slots and completion
 ^^^^^^^^^^^^^^^^^^^^

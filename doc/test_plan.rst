@@ -28,7 +28,8 @@ picture completes with status OK                 quick_testsrc, every case   ``c
 abort of queued and running pictures (ABORTED)   abort_queued, regs          ``cov_status_aborted``,
                                                                              ``cov_abort_done``
 epoch matching neither bank (EPOCH_ERROR)        retune_queued, regs         ``cov_status_epoch_error``
-256 commits over a bound configuration           regs                        none
+descriptor of a commit followed by 256 more      regs                        none
+16-bit epoch wrap and skip of the active epoch   regs (``+epoch_wrap``)      none
 malformed descriptor (DESC_ERROR)                malformed_skip, regs        ``cov_status_desc_error``
 descriptor read error (DESC_READ)                descriptor_read_error,      ``cov_status_desc_read``,
                                                  regs                        ``cov_read_error_descriptor``
@@ -78,7 +79,8 @@ W1C write and a new event on the same bit        same_cycle_registers        ``c
 table write in the cycle of a dispatch read      commit_at_dispatch          ``cov_table_write_at_dispatch_read``
 partial register write strobes                   same_cycle_registers, regs  ``cov_partial_strobe``
 table reads and writes during a copy             regs                        none
-binding and a second COMMIT during a copy        regs                        none
+binding and a rejected COMMIT during a copy      regs                        none
+other context's access behind a rejected COMMIT  regs                        none
 CNT_CLEAR or W1C against a delayed event         regs                        none
 ===============================================  ==========================  ====================================
 

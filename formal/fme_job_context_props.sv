@@ -64,8 +64,15 @@ module fme_job_context_props
   logic      [REG_DATA_W-1:0] search_word;
   logic      [REG_DATA_W-1:0] temporal_word;
   cfg_t                       edit_q;
+  logic                       commit_request;
+  logic                       commit_write;
   logic                       commit_valid;
+  logic                       copy_running;
   logic                       abort_write;
+  logic                       read_epoch_q;
+  logic                       read_status_q;
+  logic      [REG_DATA_W-1:0] epoch_word_q;
+  logic      [           2:0] status_bits_q;
 
   // epoch model
   logic      [   EPOCH_W-1:0] next_epoch_q;
@@ -209,9 +216,37 @@ module fme_job_context_props
   assign size_word = merge({4'b0, edit_q.height, 4'b0, edit_q.width});
   assign search_word = merge({6'b0, edit_q.refs, 1'b0, edit_q.range_y, 8'b0, edit_q.range_x});
   assign temporal_word = merge({16'b0, edit_q.temporal_thr_v, edit_q.temporal_thr_h});
-  assign commit_valid = write_fire && (reg_ctx_req_offset_i == CTX_COMMIT) &&
-      !ctx_job_commit_reject_o;
+
+  // A commit is taken when the edit fields are valid and the context's copy is not
+  // running. The copy's state is what CTX_STATUS bit 11 reads.
+  function automatic logic fields_valid(input cfg_t cfg);
+    return (cfg.width[2:0] == '0) && (cfg.width >= PIC_DIM_W'(CTU_SIZE)) &&
+        (cfg.width <= PIC_DIM_W'(MAX_WIDTH)) && (cfg.height[2:0] == '0) &&
+        (cfg.height >= PIC_DIM_W'(CTU_SIZE)) && (cfg.height <= PIC_DIM_W'(MAX_HEIGHT)) &&
+        (cfg.range_x[1:0] == '0) && (cfg.range_x <= RANGE_X_W'(RANGE_X_MAX)) &&
+        (cfg.range_y[1:0] == '0) && (cfg.range_y <= RANGE_Y_W'(RANGE_Y_MAX)) &&
+        (cfg.refs <= REFS_W'(REF_COUNT));
+  endfunction
+
+  assign copy_running = u_context.copy_busy_q;
+  assign commit_request = reg_ctx_req_valid_i && reg_ctx_req_write_i &&
+      (reg_ctx_req_offset_i == CTX_COMMIT);
+  assign commit_write = write_fire && (reg_ctx_req_offset_i == CTX_COMMIT);
+  assign commit_valid = commit_write && fields_valid(edit_q) && !copy_running;
   assign abort_write = write_fire && (reg_ctx_req_offset_i == CTX_ABORT);
+
+  // EPOCH and CTX_STATUS as the specification lays them out, answered one cycle later
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_epoch_q  <= 1'b0;
+      read_status_q <= 1'b0;
+    end else begin
+      read_epoch_q  <= req_fire && !reg_ctx_req_write_i && (reg_ctx_req_offset_i == CTX_EPOCH);
+      read_status_q <= req_fire && !reg_ctx_req_write_i && (reg_ctx_req_offset_i == CTX_STATUS);
+      epoch_word_q  <= {(staged_valid_q ? staged_epoch_q : EPOCH_W'(0)), active_epoch_q};
+      status_bits_q <= {active_valid_q, staged_valid_q, copy_running};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -297,7 +332,7 @@ module fme_job_context_props
       abort_pending_q <= 1'b0;
     end else begin
       if (fetch_ctx_beat_valid_i && !beat_second_q) begin
-        beat_epoch_q <= fetch_ctx_beat_data_i[8+:EPOCH_W];
+        beat_epoch_q <= fetch_ctx_beat_data_i[DESC_EPOCH_LSB+:EPOCH_W];
         beat_seen_q  <= 1'b1;
       end
       if (fetch_ctx_beat_valid_i && beat_second_q) begin
@@ -334,8 +369,8 @@ module fme_job_context_props
         assert (u_context.next_epoch_q == next_epoch_q);
         assert (u_context.staged_valid_q == staged_valid_q);
         assert (u_context.active_valid_q == active_valid_q);
-        assert (!staged_valid_q || u_context.staged_epoch_q == staged_epoch_q);
-        assert (!active_valid_q || u_context.active_epoch_q == active_epoch_q);
+        assert (u_context.staged_epoch_q == staged_epoch_q);
+        assert (u_context.active_epoch_q == active_epoch_q);
         assert (u_context.edit_cfg_q == edit_q);
         if (staged_valid_q) begin
           assert (staged_epoch_q + 1'b1 == next_epoch_q);
@@ -374,7 +409,23 @@ module fme_job_context_props
         assert (ctx_sched_cfg_o == tracked_cfg_q);
       end
 
+      // registers read as laid out
+      if (CHECK_BINDING && read_epoch_q) begin
+        assert (ctx_reg_rsp_valid_o && ctx_reg_rsp_rdata_o == epoch_word_q);
+      end
+      if (CHECK_BINDING && read_status_q) begin
+        assert (ctx_reg_rsp_valid_o);
+        assert ({ctx_reg_rsp_rdata_o[17:16], ctx_reg_rsp_rdata_o[11]} == status_bits_q);
+      end
+
       if (CHECK_EPOCHS) begin
+        // a COMMIT is never held, and it is rejected when the fields are invalid or the
+        // copy runs
+        if (commit_request) begin
+          assert (ctx_reg_req_ready_o);
+        end
+        assert (ctx_job_commit_reject_o == (commit_write && !commit_valid));
+
         // a descriptor refused for its epoch never runs and retires as an epoch error
         if (desc_refused_q) begin
           assert (!ctx_sched_ready_o);

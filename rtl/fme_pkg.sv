@@ -38,7 +38,7 @@ package fme_pkg;
   localparam int CTX_W = 3;
   localparam int SLOT_COUNT = 4;
   localparam int SLOT_W = 2;
-  localparam int EPOCH_W = 8;
+  localparam int EPOCH_W = 16;
   localparam int POC_W = 32;
   localparam int QP_W = 6;
   localparam int QP_COUNT = 52;

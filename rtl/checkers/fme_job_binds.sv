@@ -60,11 +60,19 @@ bind fme_job fme_job_checker u_fme_job_checker (
 );
 
 bind fme_job_context fme_job_context_checker u_fme_job_context_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .staged_valid(staged_valid_q),
-    .staged_epoch(staged_epoch_q),
-    .active_valid(active_valid_q),
-    .active_epoch(active_epoch_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .staged_valid  (staged_valid_q),
+    .staged_epoch  (staged_epoch_q),
+    .active_valid  (active_valid_q),
+    .active_epoch  (active_epoch_q),
+    .request_valid (reg_ctx_req_valid_i),
+    .request_ready (ctx_reg_req_ready_o),
+    .request_commit(req_commit),
+    .request_save  (save_needed),
+    .copy_port_free(copy_port_free),
+    .copy_busy     (copy_busy_q),
+    .commit_fire   (commit_fire),
+    .commit_reject (ctx_job_commit_reject_o)
 );
 `endif

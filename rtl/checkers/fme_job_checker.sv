@@ -244,7 +244,15 @@ module fme_job_context_checker
     input logic               staged_valid,
     input logic [EPOCH_W-1:0] staged_epoch,
     input logic               active_valid,
-    input logic [EPOCH_W-1:0] active_epoch
+    input logic [EPOCH_W-1:0] active_epoch,
+    input logic               request_valid,
+    input logic               request_ready,
+    input logic               request_commit,
+    input logic               request_save,
+    input logic               copy_port_free,
+    input logic               copy_busy,
+    input logic               commit_fire,
+    input logic               commit_reject
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -258,6 +266,22 @@ module fme_job_context_checker
   job_context_epochs_distinct_a :
   assert property (staged_valid && active_valid |-> staged_epoch != active_epoch)
   else $error("job: staged epoch %0d equals the active epoch", staged_epoch);
+
+  // register port, never held by the copy
+  job_context_commit_not_held_a :
+  assert property (request_valid && request_commit |-> request_ready)
+  else $error("job: COMMIT held at the register port");
+
+  job_context_wait_for_save_a :
+  assert property (request_valid && !request_ready |-> request_save && !copy_port_free)
+  else $error("job: register request held without a save against dispatch");
+
+  job_context_commit_during_copy_a :
+  assert property (commit_fire && copy_busy |-> commit_reject)
+  else $error("job: COMMIT during the table copy accepted");
+
+  job_context_commit_during_copy_c :
+  cover property (commit_fire && copy_busy);
 
   // verilator lint_on SYNCASYNCNET
 

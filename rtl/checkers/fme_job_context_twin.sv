@@ -54,8 +54,8 @@ module fme_job_context_twin
   logic                  twin_match_staged;
   logic                  twin_bind;
   logic [   EPOCH_W-1:0] twin_commit_epoch;
-  logic                  twin_committed_q    [1<<EPOCH_W];
-  cfg_t                  twin_epoch_cfg_q    [1<<EPOCH_W];
+  cfg_t                  twin_staged_cfg_q;
+  cfg_t                  twin_active_cfg_q;
   logic [   EPOCH_W-1:0] twin_beat_epoch_q;
   logic                  twin_held_q;
   logic                  twin_refused_q;
@@ -107,7 +107,7 @@ module fme_job_context_twin
     end
   end
 
-  // edit fields, epochs and the configuration committed with each epoch
+  // edit fields, epochs and the configuration committed with the staged and active ones
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       twin_edit_q         <= '0;
@@ -116,7 +116,8 @@ module fme_job_context_twin
       twin_staged_epoch_q <= '0;
       twin_active_valid_q <= 1'b0;
       twin_active_epoch_q <= '0;
-      for (int e = 0; e < (1 << EPOCH_W); e++) twin_committed_q[e] <= 1'b0;
+      twin_staged_cfg_q   <= '0;
+      twin_active_cfg_q   <= '0;
     end else begin
       if (twin_write) begin
         unique case (reg_ctx_req_offset_i)
@@ -139,14 +140,14 @@ module fme_job_context_twin
       if (twin_bind) begin
         twin_active_valid_q <= 1'b1;
         twin_active_epoch_q <= twin_staged_epoch_q;
+        twin_active_cfg_q   <= twin_staged_cfg_q;
         twin_staged_valid_q <= 1'b0;
       end
       if (twin_commit) begin
-        twin_next_epoch_q <= twin_commit_epoch + 1'b1;
+        twin_next_epoch_q   <= twin_commit_epoch + 1'b1;
         twin_staged_valid_q <= 1'b1;
         twin_staged_epoch_q <= twin_commit_epoch;
-        twin_committed_q[twin_commit_epoch] <= 1'b1;
-        twin_epoch_cfg_q[twin_commit_epoch] <= twin_edit_q;
+        twin_staged_cfg_q   <= twin_edit_q;
       end
     end
   end
@@ -201,8 +202,8 @@ module fme_job_context_twin
   else $error("context twin: epoch %0d checked as %0d", twin_beat_epoch_q, ctx_sched_epoch_ok_o);
 
   context_twin_bound_cfg_a :
-  assert property (sched_ctx_fire_i |-> twin_committed_q[ctx_sched_desc_epoch_o] &&
-                   ctx_sched_cfg_o == twin_epoch_cfg_q[ctx_sched_desc_epoch_o])
+  assert property (sched_ctx_fire_i |-> (twin_match_active || twin_match_staged) &&
+                   ctx_sched_cfg_o == (twin_match_active ? twin_active_cfg_q : twin_staged_cfg_q))
   else
     $error(
         "context twin: picture of epoch %0d runs under another configuration",
@@ -253,7 +254,7 @@ bind fme_job_context fme_job_context_twin u_fme_job_context_twin (
     .fetch_ctx_grant_i      (fetch_ctx_grant_i),
     .fetch_ctx_beat_valid_i (fetch_ctx_beat_valid_i),
     .fetch_ctx_beat_second_i(fetch_ctx_beat_second_i),
-    .fetch_ctx_beat_epoch_i (fetch_ctx_beat_data_i[8+:EPOCH_W]),
+    .fetch_ctx_beat_epoch_i (fetch_ctx_beat_data_i[DESC_EPOCH_LSB+:EPOCH_W]),
     .ctx_sched_ready_o      (ctx_sched_ready_o),
     .ctx_sched_epoch_ok_o   (ctx_sched_epoch_ok_o),
     .ctx_sched_desc_epoch_o (ctx_sched_desc_o.epoch),

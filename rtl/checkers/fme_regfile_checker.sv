@@ -166,8 +166,8 @@ module fme_regfile_checker
   assert property (s_axil_rvalid |-> s_axil_rresp == 2'b00)
   else $error("regfile: read response other than OKAY");
 
-  // register bus answers requests in order, and a request waits in the job unit while a
-  // post-commit copy runs
+  // register bus answers requests in order, and a request waits in the job unit only
+  // while a table write that saves a row meets a dispatch of its context
   regfile_bus_response_a :
   assert property (job_reg_rsp_valid |-> checker_bus_open_q > 0)
   else $error("regfile: register bus response without a request");

@@ -329,7 +329,6 @@ module fme_decision_emit
       end
     end else if (emit_request_q.header) begin
       emit_beat.data[7:0]   = 8'(decision_emit_slot.ctx);
-      emit_beat.data[15:8]  = decision_emit_slot.epoch;
       emit_beat.data[21:16] = decision_emit_slot.qp;
       emit_beat.data[31:24] = 8'(emit_leaf_count_q);
       emit_beat.data[63:32] = decision_emit_slot.poc;
@@ -338,6 +337,7 @@ module fme_decision_emit
       emit_beat.data[93:88] = emit_motion.tag.cy;
       emit_beat.data[97:96] = emit_motion.searched;
       emit_beat.data[98]    = decision_emit_slot.colmv_use;
+      emit_beat.data[127:112] = decision_emit_slot.epoch;
       for (int reference = 0; reference < REF_COUNT; reference++) begin
         if (emit_motion.searched[reference]) begin
           emit_beat.data[128+20*reference+:MV_W]      = emit_motion.anchor[reference].mvx;

@@ -198,12 +198,12 @@ module fme_job_context
   assign req_table_write = req_write && req_table_row_ok;
   assign req_commit = req_write && (reg_ctx_req_offset_i == CTX_COMMIT);
 
-  // Only a commit waits for the copy. A table write to a row the copy has not reached
-  // first saves that row's committed value into the RAM, so it waits while dispatch
-  // holds the RAM port.
+  // A table write to a row the copy has not reached first saves that row's committed
+  // value into the RAM, so it waits while dispatch holds the RAM port. Nothing waits for
+  // the copy itself, because a commit during the copy is rejected.
   assign copied_wide = (1 << QP_W)'(copied_q);
   assign save_needed = copy_busy_q && req_table_write && !copied_wide[req_qp];
-  assign ctx_reg_req_ready_o = !(copy_busy_q && req_commit) && !(save_needed && !copy_port_free);
+  assign ctx_reg_req_ready_o = !(save_needed && !copy_port_free);
   assign req_fire = reg_ctx_req_valid_i && ctx_reg_req_ready_o;
   assign save_fire = req_fire && save_needed;
 
@@ -225,18 +225,14 @@ module fme_job_context
           read_data = {6'b0, edit_cfg_q.refs, 1'b0, edit_cfg_q.range_y, 8'b0, edit_cfg_q.range_x};
         end
         CTX_CFG_TEMPORAL: read_data = {16'b0, edit_cfg_q.temporal_thr_v, edit_cfg_q.temporal_thr_h};
-        CTX_EPOCH: begin
+        CTX_EPOCH: read_data = {staged_valid_q ? staged_epoch_q : '0, active_epoch_q};
+        CTX_STATUS: begin
           read_data = {
             14'b0,
             active_valid_q,
             staged_valid_q,
-            staged_valid_q ? staged_epoch_q : '0,
-            active_epoch_q
-          };
-        end
-        CTX_STATUS: begin
-          read_data = {
-            21'b0,
+            4'b0,
+            copy_busy_q,
             sched_ctx_colmv_usable_i,
             sched_ctx_inflight_i,
             4'b0,
@@ -255,8 +251,8 @@ module fme_job_context
   assign req_merged = strobe_merge(req_old, reg_ctx_req_wdata_i, reg_ctx_req_wstrb_i);
 
   // command decode
-  assign commit_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_COMMIT);
-  assign commit_valid = config_valid(edit_cfg_q);
+  assign commit_fire = req_fire && req_commit;
+  assign commit_valid = config_valid(edit_cfg_q) && !copy_busy_q;
   assign abort_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_ABORT) &&
       !abort_pending_q;
   assign doorbell_fire = req_fire && req_write && (reg_ctx_req_offset_i == CTX_RING_TAIL);
@@ -283,7 +279,7 @@ module fme_job_context
       (slot_cfg_q[staged_slot].refs != slot_cfg_q[active_slot_q].refs));
 
   // A commit skips the active epoch, so a descriptor written for the new staged bank can
-  // never match the old active one after the 8-bit count wraps. A bind in the same cycle
+  // never match the old active one after the 16-bit count wraps. A bind in the same cycle
   // needs no skip, because the next epoch always follows the staged one being bound.
   assign commit_epoch = (active_valid_q && !bind_staged && (next_epoch_q == active_epoch_q)) ?
       next_epoch_q + 1'b1 : next_epoch_q;
@@ -499,10 +495,10 @@ module fme_job_context
     assign beat_word[w] = fetch_ctx_beat_data_i[64*w+:64];
   end
 
-  assign beat_ref_supplied = beat_word[0][24+:REF_COUNT];
-  assign beat_colmv_supplied = beat_word[0][26];
+  assign beat_ref_supplied = beat_word[0][DESC_REF_SUPPLIED_LSB+:REF_COUNT];
+  assign beat_colmv_supplied = beat_word[0][DESC_COLMV_SUPPLIED_BIT];
   assign beat_first_bad = (beat_word[0][CTX_W-1:0] != ContextField) ||
-      (beat_word[0][16+:QP_W] > QP_W'(QP_MAX)) || address_bad(
+      (beat_word[0][DESC_QP_LSB+:QP_W] > QP_W'(QP_MAX)) || address_bad(
       beat_word[1]
   ) || (beat_ref_supplied[0] && address_bad(
       beat_word[2]
@@ -561,8 +557,8 @@ module fme_job_context
 
   always_ff @(posedge clk) begin
     if (fetch_ctx_beat_valid_i && !fetch_ctx_beat_second_i) begin
-      desc_q.epoch          <= beat_word[0][8+:EPOCH_W];
-      desc_q.qp             <= beat_word[0][16+:QP_W];
+      desc_q.epoch          <= beat_word[0][DESC_EPOCH_LSB+:EPOCH_W];
+      desc_q.qp             <= beat_word[0][DESC_QP_LSB+:QP_W];
       desc_q.ref_supplied   <= beat_ref_supplied;
       desc_q.colmv_supplied <= beat_colmv_supplied;
       desc_q.poc            <= beat_word[0][32+:POC_W];

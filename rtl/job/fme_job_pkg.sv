@@ -27,6 +27,12 @@ package fme_job_pkg;
   // ring
   localparam int RING_INDEX_W = 13;
 
+  // descriptor header word
+  localparam int DESC_REF_SUPPLIED_LSB = 3;
+  localparam int DESC_COLMV_SUPPLIED_BIT = 5;
+  localparam int DESC_QP_LSB = 8;
+  localparam int DESC_EPOCH_LSB = 16;
+
   // per-QP table: the edit bank in flops, the staged and active banks in one RAM, 64 rows
   // a bank
   localparam int TABLE_SLOTS = 2;

@@ -10,6 +10,9 @@ LISTS := dv/unit/regs/regs.f
 TOP   := tb_regs
 DPI   := dv/unit/regs/regs_dpi.c -Iinclude
 SEEDS ?= 1 2 3
+# The epoch wrap takes 65,536 commits, about 4 million cycles, so it runs with the first
+# seed of each build in the event simulator only.
+WRAP_SEEDS ?= $(firstword $(SEEDS))
 SMALL := -GCONTEXTS=4 -GENGINES=1 -GMAX_WIDTH=1920 -GMAX_HEIGHT=1080
 
 .PHONY: test sim sim-small verilate
@@ -23,14 +26,18 @@ define run_checked
 	fi; echo "pass: $(2)"
 endef
 
+wrap_option = wrap=; for w in $(WRAP_SEEDS); do if [ $$w = $$seed ]; then wrap=+epoch_wrap; fi; done
+
 sim:
 	cd $(ROOT) && mkdir -p $(BUILD) && for seed in $(SEEDS); do \
-	  $(call run_checked,$(call SIM_RUN,$(LISTS),$(TOP),$$seed,$(DPI)),$(BUILD)/regs_large_$$seed.log); \
+	  $(wrap_option); \
+	  $(call run_checked,$(call SIM_RUN,$(LISTS),$(TOP),$$seed,$(DPI) $$wrap),$(BUILD)/regs_large_$$seed.log); \
 	done
 
 sim-small:
 	cd $(ROOT) && mkdir -p $(BUILD) && for seed in $(SEEDS); do \
-	  $(call run_checked,$(call SIM_RUN,$(LISTS),$(TOP),$$seed,$(DPI) $(SMALL)),$(BUILD)/regs_small_$$seed.log); \
+	  $(wrap_option); \
+	  $(call run_checked,$(call SIM_RUN,$(LISTS),$(TOP),$$seed,$(DPI) $(SMALL) $$wrap),$(BUILD)/regs_small_$$seed.log); \
 	done
 
 verilate:

@@ -9,6 +9,7 @@ module tb_regs
 );
 
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WRAP_WATCHDOG_CYCLES = 8000000;
   localparam int ABORT_CTX = CONTEXTS - 1;
   localparam int RING_CTX = CONTEXTS - 2;
   localparam int DOORBELL_CTX = CONTEXTS - 3;
@@ -202,12 +203,17 @@ module tb_regs
       .job_ctu_done            (job_ctu_done)
   );
 
-  // header constants through DPI
+  // header constants through DPI, each looked up once
+  longint unsigned header_values[string];
+
   function automatic longint unsigned hdr(input string name);
-    if (!fme_regs_known(name)) begin
-      $fatal(1, "register header has no %s", name);
+    if (!header_values.exists(name)) begin
+      if (!fme_regs_known(name)) begin
+        $fatal(1, "register header has no %s", name);
+      end
+      header_values[name] = longint'(fme_regs_value(name));
     end
-    return longint'(fme_regs_value(name));
+    return header_values[name];
   endfunction
 
   function automatic logic [15:0] ctx_reg(input int ctx_index, input string name);
@@ -231,10 +237,30 @@ module tb_regs
     end
   endtask
 
-  // watchdog
+  // cycle count, sampled at the rising edge
+  longint unsigned cycle_count = 0;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // watchdog, restarted by each test with its own budget
+  longint unsigned watchdog_start = 0;
+  longint unsigned watchdog_budget = WATCHDOG_CYCLES;
+  string test_name = "reset";
+
+  task automatic start_test(input string name, input int budget = WATCHDOG_CYCLES);
+    $display("test: %s", name);
+    test_name = name;
+    watchdog_start = cycle_count;
+    watchdog_budget = longint'(budget);
+  endtask
+
   initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
+    forever begin
+      @(posedge clk);
+      if (cycle_count - watchdog_start > watchdog_budget) begin
+        $fatal(1, "watchdog: test %s did not finish in %0d cycles", test_name, watchdog_budget);
+      end
+    end
   end
 
   // AXI4-Lite manager, address and data in a random order
@@ -315,11 +341,6 @@ module tb_regs
     int beats;
   } read_t;
   read_t read_queue[$];
-
-  // cycle count, sampled at the rising edge
-  longint unsigned cycle_count = 0;
-
-  always @(posedge clk) cycle_count <= cycle_count + 1;
 
   // descriptor client responder, random acceptance and latency
   initial begin

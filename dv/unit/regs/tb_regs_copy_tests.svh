@@ -172,8 +172,9 @@ task automatic run_copy_batch(input descriptor_t list[$], input qp_row_t rows[$]
 endtask
 
 // A descriptor of the next epoch is held while the context's picture waits for its
-// first start, it binds at copy row 10, and a second commit is sent at copy row 18.
-// Every row given at dispatch under the bound epoch must be the row committed with it.
+// first start, it binds at copy row 10, and a second commit sent at copy row 18 is
+// rejected. Every row given at dispatch under the bound epoch must be the row committed
+// with it. The second commit is then sent again once the copy has ended.
 task automatic test_copy_binding();
   config_t cfg_a;
   config_t cfg_b;
@@ -218,7 +219,7 @@ task automatic test_copy_binding();
   // new rows and fields, and a held descriptor of the next epoch
   write_table(COPY_CTX, 80);
   write_config(COPY_CTX, cfg_b);
-  epoch1 = (epoch0 + 1) % 256;
+  epoch1 = (epoch0 + 1) % int'(hdr("FME_EPOCH_COUNT"));
   d1 = copy_descriptor(epoch1, 40, 801);
   store_descriptor(RING2_BASE, 1, d1);
   axil_write(ctx_reg(COPY_CTX, "FME_RING_TAIL"), 32'd2);
@@ -227,7 +228,7 @@ task automatic test_copy_binding();
   expect_read(ctx_reg(COPY_CTX, "FME_RING_HEAD"), 32'd2, "next-epoch descriptor held");
   check(picture_cfg.size() == first + 1, "next-epoch descriptor not dispatched before the commit");
 
-  commit_and_wait(COPY_CTX);
+  commit(COPY_CTX);
   wait_copy_row(10, 1'b1);
   bind_row = copy_row();
   start_gate.delete(first);
@@ -235,15 +236,30 @@ task automatic test_copy_binding();
   check(picture_cfg[first+1].epoch == EPOCH_W'(epoch1), "held descriptor bound the new epoch");
   wait_copy_row(18, 1'b0);
   commit_row = copy_running() ? copy_row() : 52;
-  axil_write(ctx_reg(COPY_CTX, "FME_COMMIT"), 32'h1);
+  check(commit_row < 52, "second commit sent while the copy runs");
+  commit(COPY_CTX);
   $display("copy: binding at copy row %0d, second commit sent at copy row %0d", bind_row,
            commit_row);
+  axil_read(ctx_reg(COPY_CTX, "FME_CTX_STATUS"), value);
+  check_value(value & 32'(hdr("FME_CTX_STATUS_COMMIT_REJECT") | epoch_valid_mask()), 32'(hdr(
+              "FME_CTX_STATUS_COMMIT_REJECT") | hdr("FME_CTX_STATUS_ACTIVE_VALID")),
+              "second commit during the copy rejected, nothing staged");
+  expect_read(ctx_reg(COPY_CTX, "FME_EPOCH"), 32'(epoch1 << hdr("FME_EPOCH_ACTIVE_SHIFT")),
+              "rejected commit leaves the bound epoch alone");
+  axil_write(ctx_reg(COPY_CTX, "FME_CTX_STATUS"), 32'(hdr("FME_CTX_STATUS_COMMIT_REJECT")));
+  axil_write(16'(hdr("FME_IRQ_STATUS")), 32'(hdr("FME_IRQ_COMMIT_REJECT")));
+
+  // sent again after the copy
+  wait_copy_done(COPY_CTX);
+  commit(COPY_CTX);
   axil_read(ctx_reg(COPY_CTX, "FME_EPOCH"), value);
   epoch2 = staged_epoch_of(value);
-  check((value & 32'(hdr("FME_EPOCH_STAGED_VALID"))) != 0, "second commit staged");
+  axil_read(ctx_reg(COPY_CTX, "FME_CTX_STATUS"), value);
+  check((value & 32'(hdr("FME_CTX_STATUS_STAGED_VALID"))) != 0, "second commit staged");
+  check(epoch2 == (epoch1 + 1) % int'(hdr("FME_EPOCH_COUNT")), "second commit takes the next epoch");
 
-  // Rows 45 and 3 change while the second copy runs, one before and one after the copy
-  // has passed it, so neither may reach the slot of the second commit.
+  // Rows 45 and 3 change while the second commit's copy runs, one before and one after
+  // the copy has passed it, so neither may reach the slot of the second commit.
   late_write_row = -1;
   if (copy_running()) late_write_row = copy_row();
   axil_write(16'(fme_regs_ctx_base(COPY_CTX) + fme_regs_qp_thr(45)), table_thr(45, 90));
@@ -346,28 +362,63 @@ task automatic test_copy_reads();
   check(slow_reads == 0, "table reads during a copy take as long as without one");
 endtask
 
-// A commit, a write of one row of the same context and a write to another context,
-// against the same sequence with an unmapped context offset in place of the commit.
+// A commit that starts a copy, then a second commit, a write of one row of the same
+// context, a write and a read of another context, against the same sequence with an
+// unmapped context offset in place of the second commit. The second commit is rejected
+// and nothing behind it waits for the copy.
 task automatic test_copy_port_hold();
   longint unsigned start;
+  longint unsigned second_done;
   longint unsigned own_done;
   longint unsigned other_done;
+  longint unsigned second_cycles[2];
   longint unsigned own_cycles[2];
   longint unsigned other_cycles[2];
+  int read_cycles[2];
+  bit copy_behind[2];
+  logic [31:0] value;
+  logic [31:0] epoch_after[2];
+  logic [31:0] status_after[2];
 
   for (int retune = 0; retune < 2; retune++) begin
     repeat (80) @(negedge clk);
-    timed_write(retune ? ctx_reg(TIMED_CTX, "FME_COMMIT") : ctx_reg(TIMED_CTX, "FME_RING_BASE_LO") +
-                16'h0100, 32'h1, start);
+    wait_copy_done(TIMED_CTX);
+    timed_write(ctx_reg(TIMED_CTX, "FME_COMMIT"), 32'h1, start);
+    timed_write(retune ? ctx_reg(TIMED_CTX, "FME_COMMIT") : ctx_reg(TIMED_CTX, "FME_RING_BASE_LO"
+                ) + 16'h0100, 32'h1, second_done);
     timed_write(16'(fme_regs_ctx_base(TIMED_CTX) + fme_regs_qp_thr(40)), 32'h4040_0404, own_done);
     timed_write(ctx_reg(0, "FME_CFG_TEMPORAL"), 32'h0000_0102, other_done);
+    timed_read(ctx_reg(0, "FME_CFG_TEMPORAL"), value, read_cycles[retune]);
+    copy_behind[retune] = timed_copy_running();
+    check_value(value, 32'h0000_0102, "other context read behind the commits");
+    second_cycles[retune] = second_done - start;
     own_cycles[retune] = own_done - start;
     other_cycles[retune] = other_done - start;
+    wait_copy_done(TIMED_CTX);
+    axil_read(ctx_reg(TIMED_CTX, "FME_EPOCH"), epoch_after[retune]);
+    axil_read(ctx_reg(TIMED_CTX, "FME_CTX_STATUS"), status_after[retune]);
+    axil_read(16'(hdr("FME_IRQ_STATUS")), value);
+    check_value(value & 32'(hdr("FME_IRQ_COMMIT_REJECT")), retune ? 32'(hdr("FME_IRQ_COMMIT_REJECT")
+                ) : 32'h0, $sformatf("IRQ_STATUS commit rejected, run %0d", retune));
+    axil_write(16'(hdr("FME_IRQ_STATUS")), 32'(hdr("FME_IRQ_COMMIT_REJECT")));
+    axil_write(ctx_reg(TIMED_CTX, "FME_CTX_STATUS"), 32'(hdr("FME_CTX_STATUS_COMMIT_REJECT")));
   end
-  $display("copy: table write answered after %0d cycles (reference %0d), next context write after %0d (reference %0d)",
-           own_cycles[1], own_cycles[0], other_cycles[1], other_cycles[0]);
+  $display("copy: second commit answered after %0d cycles (reference %0d), table write after %0d (reference %0d), next context write after %0d (reference %0d), its read took %0d (reference %0d)",
+           second_cycles[1], second_cycles[0], own_cycles[1], own_cycles[0], other_cycles[1],
+           other_cycles[0], read_cycles[1], read_cycles[0]);
+  check(second_cycles[1] == second_cycles[0], "a commit during the copy is answered at once");
   check(own_cycles[1] == own_cycles[0], "a table write during the copy is not held");
   check(other_cycles[1] == other_cycles[0], "another context's write is not delayed by the copy");
+  check(read_cycles[1] == read_cycles[0], "another context's read is not delayed by the copy");
+  check(copy_behind[0] && copy_behind[1], "the accesses behind the commit ended before the copy");
+  check_value(status_after[1] & 32'(hdr("FME_CTX_STATUS_COMMIT_REJECT")), 32'(hdr(
+              "FME_CTX_STATUS_COMMIT_REJECT")), "commit during the copy rejected");
+  check_value(status_after[0] & 32'(hdr("FME_CTX_STATUS_COMMIT_REJECT")), 32'h0,
+              "reference run has no rejected commit");
+  check_value(status_after[1] & epoch_valid_mask(), status_after[0] & epoch_valid_mask(),
+              "rejected commit leaves the valid bits as one commit does");
+  check_value(epoch_after[1] - epoch_after[0], 32'(1 << hdr("FME_EPOCH_STAGED_SHIFT")),
+              "rejected commit takes no epoch");
   expect_read(16'(fme_regs_ctx_base(TIMED_CTX) + fme_regs_qp_thr(40)), 32'h4040_0404,
               "row written during the copy");
 endtask

@@ -20,17 +20,40 @@ task automatic wait_pictures(input int count);
   end
 endtask
 
-// the staged epoch field is not defined while staged valid is clear
+function automatic logic [31:0] epoch_valid_mask();
+  return 32'(hdr("FME_CTX_STATUS_STAGED_VALID") | hdr("FME_CTX_STATUS_ACTIVE_VALID"));
+endfunction
+
+// active epoch and its valid bit, whatever is staged
 task automatic expect_epoch_active(input int ctx_index, input int epoch, input string what);
   logic [31:0] value;
   axil_read(ctx_reg(ctx_index, "FME_EPOCH"), value);
   value &= ~32'(hdr("FME_EPOCH_STAGED_MASK"));
-  check_value(value, 32'(hdr("FME_EPOCH_ACTIVE_VALID") | (epoch << hdr("FME_EPOCH_ACTIVE_SHIFT"))),
-              what);
+  check_value(value, 32'(epoch << hdr("FME_EPOCH_ACTIVE_SHIFT")), what);
+  axil_read(ctx_reg(ctx_index, "FME_CTX_STATUS"), value);
+  check_value(value & 32'(hdr("FME_CTX_STATUS_ACTIVE_VALID")), 32'(hdr(
+              "FME_CTX_STATUS_ACTIVE_VALID")), {what, ", active valid"});
+endtask
+
+// polls CTX_STATUS until the context's table copy has ended, as software does
+task automatic wait_copy_done(input int ctx_index);
+  logic [31:0] value;
+  int polls;
+  polls = 0;
+  do begin
+    axil_read(ctx_reg(ctx_index, "FME_CTX_STATUS"), value);
+    polls++;
+    if (polls > 200) $fatal(1, "table copy of context %0d did not end", ctx_index);
+  end while ((value & 32'(hdr("FME_CTX_STATUS_COPY_RUNNING"))) != 0);
+endtask
+
+task automatic commit(input int ctx_index);
+  axil_write(ctx_reg(ctx_index, "FME_COMMIT"), 32'h1);
 endtask
 
 task automatic commit_and_wait(input int ctx_index);
-  axil_write(ctx_reg(ctx_index, "FME_COMMIT"), 32'h1);
+  commit(ctx_index);
+  wait_copy_done(ctx_index);
 endtask
 
 // reset values
@@ -281,12 +304,13 @@ task automatic test_commit();
       thr_v: 255
   };
   write_config(1, edge_cfg);
-  commit_and_wait(1);
-  expect_read(ctx_reg(1, "FME_EPOCH"), 32'(hdr("FME_EPOCH_STAGED_VALID") | (0 << hdr(
-              "FME_EPOCH_STAGED_SHIFT"))), "first commit stages epoch 0");
-  expect_read(ctx_reg(1, "FME_CTX_STATUS"), 32'h0, "valid commit not rejected");
+  commit(1);
+  expect_read(ctx_reg(1, "FME_EPOCH"), 32'(0 << hdr("FME_EPOCH_STAGED_SHIFT")),
+              "first commit stages epoch 0");
+  expect_read(ctx_reg(1, "FME_CTX_STATUS"), 32'(hdr("FME_CTX_STATUS_STAGED_VALID") | hdr(
+              "FME_CTX_STATUS_COPY_RUNNING")), "valid commit not rejected, its copy running");
 
-  // the new edit bank holds a copy, and edits during the copy wait for it
+  // the new edit bank holds a copy, and an edit during the copy lands on top of it
   axil_write(16'(fme_regs_ctx_base(1) + fme_regs_qp_thr(5)), 32'h5555_AAAA);
   expect_read(16'(fme_regs_ctx_base(1) + fme_regs_qp_thr(5)), 32'h5555_AAAA,
               "table write after commit lands in the edit bank");
@@ -302,12 +326,16 @@ task automatic test_commit();
   axil_read(ctx_reg(1, "FME_CFG_SEARCH"), value);
   check_value(value, 32'((2 << 24) | (64 << 16) | 128), "CFG_SEARCH copied");
 
+  wait_copy_done(1);
+  expect_read(ctx_reg(1, "FME_CTX_STATUS"), 32'(hdr("FME_CTX_STATUS_STAGED_VALID")),
+              "copy ended");
+
   // a second commit before binding replaces the staged epoch
   write_config(
       1, '{width: 64, height: 64, range_x: 0, range_y: 0, refs: 0, thr_h: 0, thr_v: 0});
   commit_and_wait(1);
-  expect_read(ctx_reg(1, "FME_EPOCH"), 32'(hdr("FME_EPOCH_STAGED_VALID") | (1 << hdr(
-              "FME_EPOCH_STAGED_SHIFT"))), "second commit stages epoch 1");
+  expect_read(ctx_reg(1, "FME_EPOCH"), 32'(1 << hdr("FME_EPOCH_STAGED_SHIFT")),
+              "second commit stages epoch 1");
   expect_read(16'(hdr("FME_IRQ_STATUS")), 32'(hdr("FME_IRQ_COMMIT_REJECT")),
               "IRQ commit rejected after the invalid commits");
   axil_write(16'(hdr("FME_IRQ_STATUS")), 32'(hdr("FME_IRQ_MASK")));
@@ -374,7 +402,7 @@ task automatic test_dispatch();
   cfg_b = '{width: 320, height: 192, range_x: 32, range_y: 16, refs: 1, thr_h: 11, thr_v: 21};
   write_table(0, 100);
   write_config(0, cfg_a);
-  commit_and_wait(0);
+  commit(0);
 
   axil_write(ctx_reg(0, "FME_RING_BASE_LO"), 32'(RING0_BASE));
   axil_write(ctx_reg(0, "FME_RING_BASE_HI"), 32'(RING0_BASE >> 32));
@@ -409,7 +437,8 @@ task automatic test_dispatch();
   axil_write(16'(fme_regs_ctx_base(0) + fme_regs_qp_thr(51)), table_thr(51, 200));
   axil_write(16'(fme_regs_ctx_base(0) + fme_regs_qp_lambda(51)), table_lambda(51, 200));
   write_config(0, cfg_b);
-  commit_and_wait(0);
+  wait_copy_done(0);
+  commit(0);
   axil_write(ctx_reg(0, "FME_RING_TAIL"), 32'd3);
 
   wait_pictures(2);
@@ -545,6 +574,7 @@ task automatic test_two_commits();
   config_t cfg_b;
   descriptor_t d;
   slot_t expected;
+  logic [31:0] value;
   cfg_b = '{
       width: 320,
       height: 192,
@@ -557,10 +587,11 @@ task automatic test_two_commits();
   write_config(0, cfg_b);
   commit_and_wait(0);
   axil_write(16'(fme_regs_ctx_base(0) + fme_regs_qp_thr(9)), table_thr(9, 300));
-  commit_and_wait(0);
-  expect_read(ctx_reg(0, "FME_EPOCH"), 32'(hdr("FME_EPOCH_ACTIVE_VALID") | hdr(
-              "FME_EPOCH_STAGED_VALID") | (3 << hdr("FME_EPOCH_STAGED_SHIFT")) | (1 << hdr(
+  commit(0);
+  expect_read(ctx_reg(0, "FME_EPOCH"), 32'((3 << hdr("FME_EPOCH_STAGED_SHIFT")) | (1 << hdr(
               "FME_EPOCH_ACTIVE_SHIFT"))), "epoch 3 staged over epoch 2");
+  axil_read(ctx_reg(0, "FME_CTX_STATUS"), value);
+  check_value(value & epoch_valid_mask(), epoch_valid_mask(), "staged and active valid");
   d = '{
       ctx_index: 0,
       epoch: 2,
@@ -615,13 +646,15 @@ task automatic test_abort_running();
   wait_pictures(first + 2);
   axil_write(ctx_reg(0, "FME_ABORT"), 32'h0);
   expect_read(ctx_reg(0, "FME_CTX_STATUS"), 32'(hdr("FME_CTX_STATUS_ABORT_PENDING") | (2 << hdr(
-              "FME_CTX_STATUS_INFLIGHT_SHIFT"))), "abort pending, two in flight");
+              "FME_CTX_STATUS_INFLIGHT_SHIFT")) | hdr("FME_CTX_STATUS_ACTIVE_VALID")),
+              "abort pending, two in flight");
   hold_picture[first]   = 1'b0;
   hold_picture[first+1] = 1'b0;
   wait_completions(2);
   expect_completion(0, status_aborted, 15, 400, "aborted after its last start");
   expect_completion(0, status_aborted, 0, 401, "aborted before its first start");
-  expect_read(ctx_reg(0, "FME_CTX_STATUS"), 32'(hdr("FME_CTX_STATUS_ABORT_DONE")), "abort done");
+  expect_read(ctx_reg(0, "FME_CTX_STATUS"), 32'(hdr("FME_CTX_STATUS_ABORT_DONE") | hdr(
+              "FME_CTX_STATUS_ACTIVE_VALID")), "abort done");
 endtask
 
 // errors reported by the pipeline and dependent pictures, on context 3
@@ -843,13 +876,15 @@ typedef struct {
 
 function automatic epoch_state_t epoch_after_commit(input epoch_state_t state);
   int taken;
+  int count;
+  count = int'(hdr("FME_EPOCH_COUNT"));
   taken = state.next;
   if (state.active_valid && taken == state.active) begin
-    taken = (taken + 1) % 256;
+    taken = (taken + 1) % count;
   end
   state.staged_valid = 1'b1;
   state.staged = taken;
-  state.next = (taken + 1) % 256;
+  state.next = (taken + 1) % count;
   return state;
 endfunction
 
@@ -862,14 +897,20 @@ endfunction
 
 task automatic expect_epoch(input int ctx_index, input epoch_state_t state, input string what);
   logic [31:0] expected;
+  logic [31:0] flags;
+  logic [31:0] value;
   expected = 32'(state.active << hdr("FME_EPOCH_ACTIVE_SHIFT"));
+  flags = '0;
   if (state.staged_valid) begin
-    expected |= 32'(hdr("FME_EPOCH_STAGED_VALID") | (state.staged << hdr("FME_EPOCH_STAGED_SHIFT")));
+    expected |= 32'(state.staged << hdr("FME_EPOCH_STAGED_SHIFT"));
+    flags |= 32'(hdr("FME_CTX_STATUS_STAGED_VALID"));
   end
   if (state.active_valid) begin
-    expected |= 32'(hdr("FME_EPOCH_ACTIVE_VALID"));
+    flags |= 32'(hdr("FME_CTX_STATUS_ACTIVE_VALID"));
   end
   expect_read(ctx_reg(ctx_index, "FME_EPOCH"), expected, what);
+  axil_read(ctx_reg(ctx_index, "FME_CTX_STATUS"), value);
+  check_value(value & epoch_valid_mask(), flags, {what, ", valid bits"});
 endtask
 
 task automatic check_bound_config(input slot_t got, input config_t cfg, input int epoch,
@@ -884,93 +925,177 @@ task automatic check_bound_config(input slot_t got, input config_t cfg, input in
   check_value(32'(got.cfg.temporal_thr_v), 32'(cfg.thr_v), {what, " thr_v"});
 endtask
 
-// 256 commits over a bound configuration on context 1, with no binding between them
-task automatic test_epoch_wrap();
-  localparam longint unsigned RING1_BASE = 64'h05_8000_0000;
-  localparam int WRAP_COMMITS = 256;
-  epoch_state_t state;
-  config_t cfg_old;
-  config_t cfg_new;
+// state of context 1 carried from one epoch test to the next
+localparam longint unsigned RING1_BASE = 64'h05_8000_0000;
+epoch_state_t wrap_state;
+config_t wrap_cfg_bound;
+int wrap_ring_index = 0;
+
+function automatic descriptor_t wrap_descriptor(input int epoch, input int poc);
   descriptor_t d;
-  int skips;
-  int skip_at;
-  int first;
-  logic [31:0] value;
-
-  // context 1 leaves the commit test with epoch 1 staged and none bound
-  state = '{next: 2, staged_valid: 1'b1, staged: 1, active_valid: 1'b0, active: 0};
-  expect_epoch(1, state, "context 1 before the wrap");
-  expect_read(16'(hdr("FME_CPL_COUNT")), 32'd0, "no completion left before the wrap");
-  axil_write(16'(hdr("FME_CTRL")), 32'(hdr("FME_CTRL_ENABLE")));
-  axil_write(ctx_reg(1, "FME_RING_BASE_LO"), 32'(RING1_BASE));
-  axil_write(ctx_reg(1, "FME_RING_BASE_HI"), 32'(RING1_BASE >> 32));
-  axil_write(ctx_reg(1, "FME_RING_SIZE"), 32'd4);
-
-  // bind the old configuration
-  cfg_old = '{width: 128, height: 64, range_x: 16, range_y: 8, refs: 0, thr_h: 5, thr_v: 6};
-  write_config(1, cfg_old);
-  commit_and_wait(1);
-  state = epoch_after_commit(state);
   d = '{
       ctx_index: 1,
-      epoch: state.staged,
+      epoch: epoch,
       qp: 10,
       ref_supplied: 2'b00,
       colmv_supplied: 1'b0,
-      poc: 900,
+      poc: poc,
       src: 64'h05_0000_0000,
       ref_luma: '{0, 0},
       ref_dec: '{0, 0},
       colmv: 0,
       out: 64'h05_1000_0000
   };
-  store_descriptor(RING1_BASE, 0, d);
-  first = picture_cfg.size();
-  axil_write(ctx_reg(1, "FME_RING_TAIL"), 32'd1);
-  wait_completions(1);
-  expect_completion(1, status_ok, 2, 900, "picture under the old configuration");
-  check_bound_config(picture_cfg[first], cfg_old, state.staged, "picture 900");
-  state = epoch_after_bind(state);
-  expect_epoch(1, state, "old configuration bound");
+  return d;
+endfunction
 
-  // Every commit stages an epoch other than the active one. The last of the 256 commits
-  // reaches the active epoch's value again, so it carries the new configuration.
+// one descriptor on context 1, run or refused, with the slot it was given if it ran
+task automatic run_wrap_descriptor(input int epoch, input int poc, input int status,
+                                   input int ctus, input string what, output slot_t given);
+  int first;
+  store_descriptor(RING1_BASE, wrap_ring_index, wrap_descriptor(epoch, poc));
+  wrap_ring_index = (wrap_ring_index + 1) % 4;
+  first = picture_cfg.size();
+  axil_write(ctx_reg(1, "FME_RING_TAIL"), 32'(wrap_ring_index));
+  wait_completions(1);
+  expect_completion(1, status, ctus, poc, what);
+  given = '0;
+  if (status == status_ok) begin
+    check(picture_cfg.size() == first + 1, {what, " dispatched"});
+    given = picture_cfg[first];
+  end else begin
+    check(picture_cfg.size() == first, {what, " not dispatched"});
+  end
+endtask
+
+function automatic int ctu_count(input config_t cfg);
+  return ((cfg.width + 63) / 64) * ((cfg.height + 63) / 64);
+endfunction
+
+function automatic config_t wrap_config(input int k);
+  config_t cfg;
+  cfg = '{width: 64 + 8 * (k % 8), height: 64, range_x: 4 * (k % 4), range_y: 0, refs: k % 3,
+         thr_h: k % 256, thr_v: 7};
+  return cfg;
+endfunction
+
+// A descriptor written for one commit's epoch, with 256 further commits and no binding
+// after it. The staged epoch then shares its low byte, and the descriptor must still
+// retire with EPOCH_ERROR.
+task automatic test_epoch_reuse();
+  localparam int FURTHER_COMMITS = 256;
+  config_t cfg_old;
+  config_t cfg_first;
+  config_t cfg_last;
+  slot_t given;
+  int first_epoch;
+  int skips;
+  logic [31:0] value;
+
+  // context 1 leaves the commit test with epoch 1 staged and none bound
+  wrap_state = '{next: 2, staged_valid: 1'b1, staged: 1, active_valid: 1'b0, active: 0};
+  expect_epoch(1, wrap_state, "context 1 before the epoch tests");
+  expect_read(16'(hdr("FME_CPL_COUNT")), 32'd0, "no completion left before the epoch tests");
+  axil_write(16'(hdr("FME_CTRL")), 32'(hdr("FME_CTRL_ENABLE")));
+  axil_write(ctx_reg(1, "FME_RING_BASE_LO"), 32'(RING1_BASE));
+  axil_write(ctx_reg(1, "FME_RING_BASE_HI"), 32'(RING1_BASE >> 32));
+  axil_write(ctx_reg(1, "FME_RING_SIZE"), 32'd4);
+  wrap_ring_index = 0;
+
+  // bind the old configuration
+  cfg_old = '{width: 128, height: 64, range_x: 16, range_y: 8, refs: 0, thr_h: 5, thr_v: 6};
+  write_config(1, cfg_old);
+  commit_and_wait(1);
+  wrap_state = epoch_after_commit(wrap_state);
+  run_wrap_descriptor(wrap_state.staged, 900, status_ok, ctu_count(cfg_old),
+                      "picture under the old configuration", given);
+  check_bound_config(given, cfg_old, wrap_state.staged, "picture 900");
+  wrap_state = epoch_after_bind(wrap_state);
+  expect_epoch(1, wrap_state, "old configuration bound");
+
+  // the first commit, whose epoch software would write into a descriptor
+  cfg_first = '{width: 192, height: 64, range_x: 8, range_y: 4, refs: 0, thr_h: 9, thr_v: 9};
+  write_config(1, cfg_first);
+  commit_and_wait(1);
+  wrap_state = epoch_after_commit(wrap_state);
+  expect_epoch(1, wrap_state, "first commit");
+  axil_read(ctx_reg(1, "FME_EPOCH"), value);
+  first_epoch = int'((value & 32'(hdr("FME_EPOCH_STAGED_MASK"))) >> hdr("FME_EPOCH_STAGED_SHIFT"));
+
+  skips = 0;
+  for (int k = 0; k < FURTHER_COMMITS; k++) begin
+    epoch_state_t prior;
+    write_config(1, wrap_config(k));
+    commit_and_wait(1);
+    prior = wrap_state;
+    wrap_state = epoch_after_commit(wrap_state);
+    if (wrap_state.staged != prior.next) skips++;
+    expect_epoch(1, wrap_state, $sformatf("further commit %0d", k));
+  end
+  cfg_last = wrap_config(FURTHER_COMMITS - 1);
+  check(skips == 0, "no further commit reached the active epoch");
+  check((wrap_state.staged % 256) == (first_epoch % 256) && wrap_state.staged != first_epoch,
+        "the staged epoch shares the first epoch's low byte only");
+
+  // the first commit's descriptor matches neither bank, the staged epoch binds
+  run_wrap_descriptor(first_epoch, 901, status_epoch, 0,
+                      "descriptor of the first commit after 256 more", given);
+  expect_epoch(1, wrap_state, "refused descriptor changes no epoch");
+  run_wrap_descriptor(wrap_state.staged, 902, status_ok, ctu_count(cfg_last),
+                      "descriptor of the last commit", given);
+  check_bound_config(given, cfg_last, wrap_state.staged, "picture 902");
+  wrap_state = epoch_after_bind(wrap_state);
+  expect_epoch(1, wrap_state, "last commit bound");
+  wrap_cfg_bound = cfg_last;
+endtask
+
+// Commits with no binding until the epoch count wraps past 65,535 and comes back to the
+// active epoch, which the last commit skips. Each commit waits for the copy of the one
+// before, as software must.
+task automatic test_epoch_wrap();
+  config_t cfg_new;
+  slot_t given;
+  int commits;
+  int skips;
+  int skip_at;
+  int wraps;
+  int count;
+
+  count = int'(hdr("FME_EPOCH_COUNT"));
   cfg_new = '{width: 192, height: 128, range_x: 32, range_y: 16, refs: 1, thr_h: 40, thr_v: 41};
+  check(wrap_state.active_valid && !wrap_state.staged_valid, "an epoch bound, none staged");
+  commits = count;
   skips = 0;
   skip_at = -1;
-  for (int k = 0; k < WRAP_COMMITS; k++) begin
+  wraps = 0;
+  for (int k = 0; k < commits; k++) begin
     epoch_state_t prior;
-    config_t cfg;
-    cfg = '{width: 64 + 8 * (k % 8), height: 64, range_x: 4 * (k % 4), range_y: 0, refs: k % 3,
-           thr_h: k % 256, thr_v: 7};
-    write_config(1, (k == WRAP_COMMITS - 1) ? cfg_new : cfg);
+    if (k == commits - 1) write_config(1, cfg_new);
     commit_and_wait(1);
-    prior = state;
-    state = epoch_after_commit(state);
-    if (state.staged != prior.next) begin
+    prior = wrap_state;
+    wrap_state = epoch_after_commit(wrap_state);
+    if (wrap_state.staged != prior.next) begin
       skips++;
       skip_at = k;
     end
-    expect_epoch(1, state, $sformatf("commit %0d of the wrap", k));
-    check(state.staged != state.active, $sformatf(
-          "commit %0d stages an epoch other than the active one", k));
+    if (prior.staged_valid && wrap_state.staged < prior.staged) wraps++;
+    expect_epoch(1, wrap_state, $sformatf("commit %0d of the wrap", k));
   end
-  check(skips == 1 && skip_at == WRAP_COMMITS - 1,
-        "only the last commit passed over the active epoch");
+  check(wraps == 1, "the epoch count wrapped once");
+  check(skips == 1 && skip_at == commits - 1, "only the last commit passed over the active epoch");
+  check(wrap_state.staged == (wrap_state.active + 1) % count,
+        "the last commit took the value after the active epoch");
 
-  // a descriptor given the staged epoch from EPOCH, as fme_submit does, binds the new
-  // configuration
-  axil_read(ctx_reg(1, "FME_EPOCH"), value);
-  d.epoch = int'((value & 32'(hdr("FME_EPOCH_STAGED_MASK"))) >> hdr("FME_EPOCH_STAGED_SHIFT"));
-  d.poc = 901;
-  store_descriptor(RING1_BASE, 1, d);
-  first = picture_cfg.size();
-  axil_write(ctx_reg(1, "FME_RING_TAIL"), 32'd2);
-  wait_completions(1);
-  expect_completion(1, status_ok, 6, 901, "picture under the new configuration");
-  check_bound_config(picture_cfg[first], cfg_new, state.staged, "picture 901");
-  state = epoch_after_bind(state);
-  expect_epoch(1, state, "new configuration bound");
+  // the active epoch still runs the bound configuration, the staged one binds the new
+  run_wrap_descriptor(wrap_state.active, 910, status_ok, ctu_count(wrap_cfg_bound),
+                      "descriptor of the active epoch", given);
+  check_bound_config(given, wrap_cfg_bound, wrap_state.active, "picture 910");
+  expect_epoch(1, wrap_state, "active descriptor binds nothing");
+  run_wrap_descriptor(wrap_state.staged, 911, status_ok, ctu_count(cfg_new),
+                      "descriptor of the skipping commit", given);
+  check_bound_config(given, cfg_new, wrap_state.staged, "picture 911");
+  wrap_state = epoch_after_bind(wrap_state);
+  expect_epoch(1, wrap_state, "new configuration bound");
 endtask
 
 initial begin
@@ -984,36 +1109,42 @@ initial begin
   rst_n = 1'b1;
   repeat (3) @(posedge clk);
 
-  $display("test: reset values");
+  start_test("reset values");
   test_reset_values();
-  $display("test: fields");
+  start_test("fields");
   test_fields();
-  $display("test: commit");
+  start_test("commit");
   test_commit();
-  $display("test: abort of pending descriptors");
+  start_test("abort of pending descriptors");
   test_abort_pending();
-  $display("test: dispatch");
+  start_test("dispatch");
   test_dispatch();
-  $display("test: descriptors that do not run");
+  start_test("descriptors that do not run");
   test_bad_descriptors();
-  $display("test: two commits before binding");
+  start_test("two commits before binding");
   test_two_commits();
-  $display("test: abort of running pictures");
+  start_test("abort of running pictures");
   test_abort_running();
 
-  $display("test: errors and dependencies");
+  start_test("errors and dependencies");
   test_errors();
-  $display("test: dependency chain");
+  start_test("dependency chain");
   test_dependency_chain();
-  $display("test: epoch wrap");
-  test_epoch_wrap();
-  $display("test: table reads during a copy");
+  start_test("256 commits after a descriptor's epoch");
+  test_epoch_reuse();
+  if ($test$plusargs("epoch_wrap")) begin
+    start_test("epoch wrap", WRAP_WATCHDOG_CYCLES);
+    test_epoch_wrap();
+  end else begin
+    $display("test: epoch wrap not run, it runs with +epoch_wrap");
+  end
+  start_test("table reads during a copy");
   test_copy_reads();
-  $display("test: register port during a copy");
+  start_test("register port during a copy");
   test_copy_port_hold();
-  $display("test: binding and a second commit during a copy");
+  start_test("binding and a second commit during a copy");
   test_copy_binding();
-  $display("test: clears against delayed events");
+  start_test("clears against delayed events");
   test_event_races();
 
   check(copy_dispatch_reads > 0, "a dispatch read a bank while its copy ran");
