@@ -294,7 +294,10 @@ picture does not use it. Luma samples
 are read as their low 10 bits. A picture that uses the field of a
 predecessor that later fails ends with DEPENDENCY. A picture whose searched
 decimated reference is the predecessor's own output ends with DEPENDENCY when
-that predecessor fails, before or after the picture is dispatched.
+that predecessor fails, before or after the picture is dispatched. So does a
+picture whose searched decimated reference is the output of the picture
+dispatched before its predecessor, when that picture failed. That picture has
+ended by the dispatch, because a context has at most two pictures in flight.
 
 Memory layouts
 --------------
