@@ -470,6 +470,12 @@ A bank holds one quarter row (16 samples) of every row of the three entries.
 A row read enables all four banks. Writes and reads never meet on one
 address because the readers see only complete entries.
 
+The three entries leave entry code 3 unused. Every read by an entry pointer or
+by ``me_sf_rd_entry``, and the read of the 3-entry row FIFO, clamps the code to
+entry 2, which gives code 3 a defined entry in the netlist. The pointers wrap
+after entry 2 and the motion search reads only entries it was given, so code 3
+never occurs and the clamps change no cycle.
+
 Window cache
 ------------
 

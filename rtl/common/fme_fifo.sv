@@ -57,7 +57,18 @@ module fme_fifo #(
     end
   end
 
-  assign fifo_out_data_o = fifo_entry_q[fifo_read_ptr_q];
+  // The pointers wrap at the last entry. A depth that is no power of two leaves pointer
+  // codes past it, and the read clamps them to a defined entry.
+  if (DEPTH == 2 ** PointerWidth) begin : g_read
+    assign fifo_out_data_o = fifo_entry_q[fifo_read_ptr_q];
+  end else begin : g_read_clamped
+    function automatic logic [PointerWidth-1:0] clamp_entry(input logic [PointerWidth-1:0] entry);
+      return (entry > LastEntry) ? LastEntry : entry;
+    endfunction
+
+    assign fifo_out_data_o = fifo_entry_q[clamp_entry(fifo_read_ptr_q)];
+  end
+
   assign fifo_count_o = fifo_count_q;
 
 endmodule

@@ -68,6 +68,12 @@ module fme_source_fetch
     return (entry == LastEntry) ? '0 : entry + 1'b1;
   endfunction
 
+  // Reads by entry number pass the clamp, which gives the unused code a defined entry.
+  // The pointers wrap at LastEntry, so the code never occurs.
+  function automatic logic [SRC_ENTRY_W-1:0] clamp_entry(input logic [SRC_ENTRY_W-1:0] entry);
+    return (entry > LastEntry) ? LastEntry : entry;
+  endfunction
+
   logic                                           ready_enable_q;
 
   // picture walk
@@ -99,6 +105,8 @@ module fme_source_fetch
   logic      [SRC_ENTRY_COUNT-1:0]                entry_token_sent_q;
   logic      [SRC_ENTRY_COUNT-1:0]                entry_released_q;
   logic      [SRC_ENTRY_COUNT-1:0]                entry_free;
+  logic      [SRC_ENTRY_COUNT-1:0]                entry_stream_ready;
+  logic      [SRC_ENTRY_COUNT-1:0]                entry_token_ready;
   ctu_tag_t                                       entry_tag_q        [SRC_ENTRY_COUNT];
   axi_addr_t                                      entry_addr_q       [SRC_ENTRY_COUNT];
 
@@ -106,6 +114,7 @@ module fme_source_fetch
   logic      [    SRC_ENTRY_W-1:0]                issue_ptr_q;
   logic      [    BURST_LEN_W-1:0]                issue_burst_q;
   logic      [    BURST_LEN_W-1:0]                issue_last_burst;
+  logic      [       IN_CTU_W-1:0]                issue_height;
   logic                                           issue_take;
   logic                                           issue_done;
 
@@ -141,6 +150,8 @@ module fme_source_fetch
   // analysis stream
   logic      [    SRC_ENTRY_W-1:0]                ana_ptr_q;
   logic      [                5:0]                ana_row_q;
+  ctu_tag_t                                       ana_tag;
+  logic                                           ana_room;
   logic                                           ana_issue;
   logic                                           ana_inflight_q;
   ctu_tag_t                                       ana_tag_q;
@@ -158,6 +169,7 @@ module fme_source_fetch
   logic      [    SRC_ENTRY_W-1:0]                token_ptr_q;
   logic      [    SRC_ENTRY_W-1:0]                release_ptr_q;
   logic                                           token_take;
+  logic      [       IN_CTU_W-1:0]                me_read_height;
   logic      [                5:0]                me_read_row;
   logic                                           me_read_valid_q;
   logic      [      BankCount-1:0][BankWidth-1:0] me_bank_data;
@@ -180,7 +192,7 @@ module fme_source_fetch
   assign pic_last_start = ({1'b0, pic_index_q} + 1'b1 >= pic_limit);
   assign job_sf_pic_ready = ready_enable_q && !pic_active_q;
   assign pic_take = job_sf_pic_valid && job_sf_pic_ready;
-  assign pic_start = pic_active_q && pic_below_limit && !entry_busy_q[alloc_ptr_q];
+  assign pic_start = pic_active_q && pic_below_limit && !entry_busy_q[clamp_entry(alloc_ptr_q)];
   assign pic_end = pic_active_q && (!pic_below_limit || (pic_start && pic_last_start));
 
   assign pic_tag = '{
@@ -256,7 +268,10 @@ module fme_source_fetch
 
   // entry state
   assign entry_free = entry_busy_q & entry_streamed_q & entry_released_q;
-  assign issue_last_burst = BURST_LEN_W'((entry_tag_q[issue_ptr_q].height_in >> 2) - 1'b1);
+  assign entry_stream_ready = entry_complete_q & ~entry_streamed_q;
+  assign entry_token_ready = entry_complete_q & ~entry_token_sent_q;
+  assign issue_height = entry_tag_q[clamp_entry(issue_ptr_q)].height_in;
+  assign issue_last_burst = BURST_LEN_W'((issue_height >> 2) - 1'b1);
   assign issue_take = sf_rd_req_valid && sf_rd_req_ready;
   assign issue_done = issue_take && (issue_burst_q == issue_last_burst);
   assign token_take = sf_me_token_valid && sf_me_token_ready;
@@ -330,9 +345,9 @@ module fme_source_fetch
   end
 
   // read requests, four rows a burst
-  assign sf_rd_req_valid = entry_issuing_q[issue_ptr_q];
+  assign sf_rd_req_valid = entry_issuing_q[clamp_entry(issue_ptr_q)];
   assign sf_rd_req = '{
-          addr: entry_addr_q[issue_ptr_q] + AXI_ADDR_W'({issue_burst_q, 9'd0}),
+          addr: entry_addr_q[clamp_entry(issue_ptr_q)] + AXI_ADDR_W'({issue_burst_q, 9'd0}),
           len: BURST_LEN_W'(BURST_BEATS_MAX - 1)
       };
 
@@ -349,9 +364,9 @@ module fme_source_fetch
   end
 
   // returned beats arrive in issue order because they share one ID
-  assign recv_slot = entry_tag_q[recv_ptr_q].slot;
-  assign recv_width = entry_tag_q[recv_ptr_q].width_in;
-  assign recv_height = entry_tag_q[recv_ptr_q].height_in;
+  assign recv_slot = entry_tag_q[clamp_entry(recv_ptr_q)].slot;
+  assign recv_width = entry_tag_q[clamp_entry(recv_ptr_q)].width_in;
+  assign recv_height = entry_tag_q[clamp_entry(recv_ptr_q)].height_in;
   assign recv_row = recv_beat_q[7:2];
   assign recv_quarter = recv_beat_q[1:0];
   assign recv_last_column = 6'(recv_width - 1'b1);
@@ -412,8 +427,10 @@ module fme_source_fetch
   end
 
   // source buffer, one copy a reader so the motion port never waits
-  assign ana_read_row = ({1'b0, ana_row_q} >= entry_tag_q[ana_ptr_q].height_in) ? 6'(entry_tag_q[ana_ptr_q].height_in - 1'b1) : ana_row_q;
-  assign me_read_row = ({1'b0, me_sf_rd_row} >= entry_tag_q[me_sf_rd_entry].height_in) ? 6'(entry_tag_q[me_sf_rd_entry].height_in - 1'b1) : me_sf_rd_row;
+  assign ana_tag = entry_tag_q[clamp_entry(ana_ptr_q)];
+  assign me_read_height = entry_tag_q[clamp_entry(me_sf_rd_entry)].height_in;
+  assign ana_read_row = ({1'b0, ana_row_q} >= ana_tag.height_in) ? 6'(ana_tag.height_in - 1'b1) : ana_row_q;
+  assign me_read_row = ({1'b0, me_sf_rd_row} >= me_read_height) ? 6'(me_read_height - 1'b1) : me_sf_rd_row;
 
   for (genvar bank = 0; bank < BankCount; bank++) begin : g_bank
     fme_ram_1r1w #(
@@ -462,8 +479,8 @@ module fme_source_fetch
   );
 
   // analysis rows, issued only with room for the read in flight
-  assign ana_issue = entry_complete_q[ana_ptr_q] && !entry_streamed_q[ana_ptr_q]
-      && (32'(ana_fifo_count) + 32'(ana_inflight_q) < RowFifoDepth);
+  assign ana_room  = (32'(ana_fifo_count) + 32'(ana_inflight_q) < RowFifoDepth);
+  assign ana_issue = entry_stream_ready[clamp_entry(ana_ptr_q)] && ana_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,7 +500,7 @@ module fme_source_fetch
 
   always_ff @(posedge clk) begin
     if (ana_issue) begin
-      ana_tag_q     <= entry_tag_q[ana_ptr_q];
+      ana_tag_q     <= ana_tag;
       ana_out_row_q <= ana_row_q;
     end
   end
@@ -506,11 +523,11 @@ module fme_source_fetch
   );
 
   // motion token and release, both in entry order
-  assign sf_me_token_valid = entry_complete_q[token_ptr_q] && !entry_token_sent_q[token_ptr_q];
+  assign sf_me_token_valid = entry_token_ready[clamp_entry(token_ptr_q)];
   assign sf_me_token = '{
-          tag: entry_tag_q[token_ptr_q],
+          tag: entry_tag_q[clamp_entry(token_ptr_q)],
           entry: token_ptr_q,
-          dec_tile: dec_tile[token_ptr_q]
+          dec_tile: dec_tile[clamp_entry(token_ptr_q)]
       };
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -159,7 +159,7 @@ module fme_window_dec_read
   always_comb begin
     for (int bank = 0; bank < DEC_BANKS; bank++) begin
       for (int row = 0; row < DEC_GROUP_ROWS; row++) begin
-        s2_bank_column[bank][row] = s2_data[bank][(row*DEC_GROUP_ROWS+int'(s2_col_q))*SAMPLE_W+:SAMPLE_W];
+        s2_bank_column[bank][row] = s2_data[bank][(row*DEC_GROUP_ROWS+32'(s2_col_q))*SAMPLE_W+:SAMPLE_W];
       end
     end
     s2_span = '0;
@@ -171,7 +171,7 @@ module fme_window_dec_read
       end
     end
     for (int row = 0; row < PICK_ROWS; row++) begin
-      s2_pick[row] = s2_span[row+int'(s2_sub_q)];
+      s2_pick[row] = s2_span[row+32'(s2_sub_q)];
     end
     for (int i = 0; i < DEC_COLUMN_SAMPLES; i++) begin
       logic [4:0] offset;
