@@ -44,7 +44,7 @@ build_indexes := $(shell seq 1 $(build_count))
 
 help:
 	@echo "make lint   Verilator -Wall and slang on each build"
-	@echo "make elab   synthesis lint (chip rules, no latches) on each build"
+	@echo "make elab   synthesis lint (chip rules, no latches) on each build, failing on a warning not waived"
 	@echo "make test   the testbenches in dv/"
 	@echo "make formal   SymbiYosys proofs in formal/"
 	@echo "make coverage line and branch coverage of rtl/"
@@ -74,7 +74,7 @@ lint-slang-$(1): | $(BUILD_DIR)/lint
 
 elab-$(1): | $(BUILD_DIR)/elab
 	@echo "elab: $(1) ($(2))"
-	$$(call SYN_LINT,$(2) $(MACRO_FILELISTS),$(1)) 2>&1 | tee $(BUILD_DIR)/elab/$(1).log
+	$$(call SYN_LINT_CHECKED,$(2) $(MACRO_FILELISTS),$(1),$(BUILD_DIR)/elab/$(1).log)
 endef
 
 $(foreach index,$(build_indexes),$(eval $(call build_rules,$(word $(index),$(TOPS)),$(call filelist_of,$(index)))))
