@@ -86,6 +86,9 @@ top level    ``tb_fme``, large and       quick_testsrc, quick_testsrc with
 
 The regs run leaves out the epoch wrap test, whose 65,536 commits take about
 4 million cycles. It runs in ``make test`` with the first seed of each build.
+The regs run includes the row save test, whose writes to rows the table copy
+has not reached meet their context's dispatch check, and the test of
+DEPENDENCY through the picture two before.
 
 A run counts only when it exits with status 0 and prints its testbench's own
 pass line. A run named in ``COVERAGE_KNOWN_FAILING`` (as
@@ -117,11 +120,18 @@ coverage file does not hold counts as not hit. Each point is printed with its
 hits at each build it must be seen at, and a point that misses fails the
 target unless the known gaps of the test plan list it with its reason.
 
+The job context checker holds two cover points outside that table, a row save
+in the cycle after a pick (``job_context_save_after_pick_c``) and a row save
+while the context's descriptor waits for dispatch
+(``job_context_save_holds_dispatch_c``). The report does not read them.
+
 Results
 -------
 
 ``make coverage`` measured the figures below on the unit testbenches and the
-top-level runs at both builds. The total meets the target. The common folder
+top-level runs at both builds. The job row predates the register port that
+never waits for a row save, SUBMIT_EPOCH and the dependency on the picture two
+before, and has not been measured since. The total meets the target. The common folder
 does not, because the macro choice function of the RAM wrappers
 (``fme_ram_1r1w``, ``fme_ram_sp``) runs only at elaboration, so its lines and
 branch arms are never counted as run. All 41 cover points of the test plan

@@ -47,12 +47,14 @@ job                        tasks           properties
                            rows,           ring drain within a bound, and the
                            search          motion search is never held
 ``fme_job_context``        epochs,         epoch check, refused descriptors,
-                           binding         abort, COMMIT never held and
-                                           rejected during the copy,
+                           binding         abort, every request answered in
+                                           the next cycle, no dispatch
+                                           readiness during a row save,
+                                           COMMIT rejected during the copy,
                                            configuration bound with the
                                            epoch, staged epoch never the
-                                           active one, EPOCH and CTX_STATUS
-                                           fields
+                                           active one, EPOCH, SUBMIT_EPOCH
+                                           and CTX_STATUS fields
 ``fme_job``                (one)           completion queue and credits, slot
                                            table
 ``fme_record_writer``      bursts,         bursts, beats, acknowledgements and
@@ -79,9 +81,9 @@ task                                    method              time (s)  result
 ``fme_window_full_ring_runs``           pdr                 41        PASS
 ``fme_window_full_ring_rows``           pdr                 6         PASS
 ``fme_window_full_ring_search``         pdr                 16        PASS
-``fme_job_context_epochs``              scorr, then pdr     82        PASS
-``fme_job_context_binding``             k-induction, k = 3  5         PASS
-``fme_job``                             k-induction, k = 8  7         PASS
+``fme_job_context_epochs``              scorr, then pdr     58        PASS
+``fme_job_context_binding``             k-induction, k = 3  2         PASS
+``fme_job``                             k-induction, k = 8  6         PASS
 ``fme_record_writer_bursts``            k-induction, k = 3  4         PASS
 ``fme_record_writer_beats``             k-induction, k = 3  3         PASS
 ``fme_record_writer_notify``            k-induction, k = 4  21        PASS
@@ -92,7 +94,8 @@ task                                    method              time (s)  result
 ``make formal`` ends with 16 passed, 0 failed and one known issue, the acks
 task, which is stopped at its limit of 60 s. The run shared the machine with
 other jobs, so the times are a guide only. The three job unit rows come from a
-later run of their two files alone, with 16-bit epochs.
+later run of their two files alone, with SUBMIT_EPOCH and a register port that
+never waits.
 
 Record writer
 -------------
@@ -157,9 +160,11 @@ follows the register writes (with their byte strobes), the commits it
 accepts, the staged and active epochs and the binding at dispatch. The shadow
 accepts a commit when its fields are valid and the context's copy is not
 running, and it takes the copy's state from the context's flop that CTX_STATUS
-bit 11 reads. The epochs task asserts that a COMMIT is never held at the
-register port, that the context rejects exactly the commits the shadow does
-not accept, that the descriptor's epoch is checked exactly as the
+bit 11 reads. The epochs task asserts that every register request is answered
+in the next cycle, that a table write to a row the copy has not marked (the
+context's own mask) takes the context's dispatch readiness away in its cycle,
+that the context rejects exactly the commits the shadow does not accept,
+that the descriptor's epoch is checked exactly as the
 specification gives, that a descriptor refused for its epoch is never offered
 again and retires with EPOCH_ERROR (ABORTED while an abort is pending), that
 every descriptor leaves once, that none runs while an abort is pending, that
@@ -167,8 +172,8 @@ every descriptor read during an abort retires as ABORTED, and that abort done
 comes only with no descriptor held, no read open and no picture in flight.
 The binding task follows one epoch, chosen freely, and asserts that a picture
 with that epoch runs under the configuration last committed with it, that
-the staged epoch never equals the active one, and that EPOCH and bits 11, 16
-and 17 of CTX_STATUS read as the specification lays them out. Both tasks hold
+the staged epoch never equals the active one, and that EPOCH, SUBMIT_EPOCH and
+bits 11, 16 and 17 of CTX_STATUS read as the specification lays them out. Both tasks hold
 for any number of commits, so the 16-bit epoch count wraps within them, and
 both leave every configuration field and byte strobe free. The copy's length
 is not modelled, so no task bounds it.
@@ -256,7 +261,8 @@ read follows a hold, and that a hold comes only after a run of at least 23
 reads. The decimated ring twin checks that a ready tile is done within
 16 x 273 cycles, that no read follows a hold, and that a hold comes only after
 a run of at least 271 reads. The job twin follows each context's descriptors by POC and posts by
-context, so it checks order and abort done for every context.
+context, so it checks order and abort done for every context. The context twin
+also checks every SUBMIT_EPOCH read against its own epochs.
 
 Limits
 ------
@@ -298,6 +304,10 @@ Limits
   (dec_busy runs).
 - ``fme_job`` is proved with one context only, and the order of completion
   entries is checked in simulation only.
+- Dispatch's rules for the co-located field and for DEPENDENCY through the
+  predecessor or the picture before it have no proof. They are checked by the
+  regs testbench (dispatch, errors, dependency chain and dependency two
+  pictures back) and, against the reference model, by the top-level cases.
 - ``make formal`` runs no cover checks. The antecedents of the main
   assertions (a tracked burst and beat leaving, a pushed entry, abort done, a
   dispatch with the followed epoch, a refused descriptor retiring, a wait of

@@ -208,12 +208,17 @@ module                 role
 A register request is taken into a holding register (``job_reg_req_ready``
 is low while it is full) and decoded by context region in the next cycle. An
 address past the last context of the build is acknowledged at once and reads
-as 0. The addressed context accepts the request in that cycle, and answers one
-cycle after it accepts, unless the request is a table write that must save a
-row while dispatch holds the table RAM (section Banks and the per-QP table). The
-completion-error and CTU-done pulses to the register file leave through
-flops, one cycle after the event, so no path runs through the unit from an
-input to an output.
+as 0. The addressed context takes the request in that cycle and answers in the
+next, so every request is answered two cycles after the register file hands it
+over and the holding register is free again after one cycle. No state of the
+table copy or of dispatch can hold a request (section Banks and the per-QP
+table). The completion-error and CTU-done pulses to the register file leave
+through flops, one cycle after the event, so no path runs through the unit
+from an input to an output.
+
+Each context reads its registers from its own flops. SUBMIT_EPOCH is formed
+from the same epoch and valid flops as EPOCH and CTX_STATUS bits 16 and 17,
+in one read, so no binding can fall between the epoch and its valid bit.
 
 Descriptor fetch
 ^^^^^^^^^^^^^^^^
@@ -250,15 +255,25 @@ slot       ``fme_job_slots`` writes the slot, the slot number enters the
            source fetch and window queues
 =========  ============================================================
 
-A context is eligible when the scheduler is enabled, its held descriptor is OK
-and no abort is pending, a slot is free, and it has no picture in flight or
-one whose last CTU has started. An eligible context whose epoch matches
-neither bank has its descriptor marked for retirement with EPOCH_ERROR. Slots
-held in s1 and s2 are not free, so a picture can be selected every cycle. The
-dependency test compares the new picture's decimated-reference addresses
-with the decimated output of the context's previous picture, which dispatch
-keeps in 40 flops per context (``last_dec_addr_q``), and its co-located
-address with the predecessor's field region read from the slot table in s2.
+A context is eligible when the scheduler is enabled, its held descriptor is OK,
+no abort and no row save of the table copy is pending, a slot is free, and it
+has no picture in flight or one whose last CTU has started. An eligible
+context whose epoch matches neither bank has its descriptor marked for
+retirement with EPOCH_ERROR. Slots held in s1 and s2 are not free, so a
+picture can be selected every cycle.
+
+Dispatch keeps per context the last two pictures it dispatched: their slots,
+whether each has failed, and their decimated output addresses
+(``last_dec_addr_q``, ``older_dec_addr_q``). Whether the last picture searched
+a reference is taken at its pick from the context's descriptor, bound
+configuration and geometry test, the same terms s2 uses for ``ref_use``. The
+co-located field of a new picture is used when it is supplied, the picture is
+not the first of its geometry, and the last picture searched a reference and
+has not failed. CTX_STATUS bit 10 reads the last two conditions.
+
+The dependency test compares the new picture's decimated-reference addresses
+with both kept outputs, and its co-located address with the predecessor's
+field region read from the slot table in s2.
 While a context has a picture in select, s1 or s2, its completions are held,
 so the predecessor named by the new slot is still in the table when the slot
 is written. The
@@ -267,7 +282,11 @@ predecessor granted its completion in the cycle before the select is not
 named, because its successor would wait for that grant forever. When the
 previous picture has failed and the new picture searches its decimated output,
 the slot is marked DEPENDENCY in the cycle after it is written, whether or not
-the previous picture is still in flight.
+the previous picture is still in flight. The same holds for the picture
+dispatched before the previous one. It has always ended by the pick, because a
+context has at most two pictures in flight, so its failure is final there.
+Because that picture may still fail after its successor is picked, its failure
+flag keeps following the slot's fail reports until the next pick shifts it out.
 
 Banks and the per-QP table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -301,11 +320,14 @@ fields are already in the staged slot. A
 to a row not yet marked first writes that row's committed value from the
 edit flops into the RAM, in the cycle the new value enters the flops, and
 marks it. The copy steps over marked rows without writing them. Such a save
-uses the RAM port, so the write waits while its context is checked for
-dispatch and in the cycle after a pick, and the copy pauses for the save's
-cycle. A dispatch that reads the slot under copy takes an unmarked row from
-the edit bank, which still holds the committed value, and a marked row from
-the RAM. Two multiplexers over the edit rows serve the register port (reads
+uses the RAM port, so the context drops its dispatch readiness while the save
+is pending and is neither checked nor picked in that cycle. The write never
+waits, and only its own context's dispatch is delayed, by one cycle a save. A
+save in the cycle after a pick is allowed, because the row read by the pick is
+on the macro's output until the next clock edge, where s2 takes it. The copy
+pauses for the save's cycle. A dispatch that reads the slot under copy takes
+an unmarked row from the edit bank, which still holds the committed value, and
+a marked row from the RAM. Two multiplexers over the edit rows serve the register port (reads
 and saves) and the copy (copy writes and such dispatch reads).
 
 A COMMIT during the copy is accepted at once and rejected, like a commit of
@@ -313,8 +335,8 @@ invalid fields. It changes no bank or epoch, sets the commit-rejected bit of
 CTX_STATUS and raises the unit's commit-reject pulse to IRQ_STATUS. The copy
 flop (``copy_busy_q``) reads as bit 11 of CTX_STATUS, so software commits
 again once that bit is clear. The register port therefore never waits for a
-copy, and the accesses of other contexts behind such a COMMIT are not
-delayed.
+copy or a save, and the accesses of other contexts behind such a COMMIT or
+table write are not delayed.
 
 Slots and completion
 ^^^^^^^^^^^^^^^^^^^^
@@ -332,26 +354,29 @@ descriptor that does not run retires only while its context has nothing in
 flight, so entries keep ring order. The cycle count of an entry starts when
 the slot is written, two cycles after the select cycle.
 
-=================  ====================  ================  ======================
-storage            kind                  size              contents
-=================  ====================  ================  ======================
-``u_table``        ``fme_ram_sp``        128 x 48          staged and active
-                   per context                             tables, per context
-``edit_table_q``   flops                 52 x 48           edit table, per
-                                                           context
-``copied_q``       flops                 52                rows already copied,
-                                                           per context
-``edit_cfg_q``,    flops                 3 x 57            configuration fields,
-``slot_cfg_q``                                             per context
-``desc_q``         flops                 329               held descriptor, per
-                                                           context
-``cfg_q``          flops                 4 x 547           slot table
-``u_cpl_queue``    ``fme_fifo`` (flops)  32 x 83           completion entries
-``u_tag_fifo``     ``fme_fifo`` (flops)  8 x 3 (4 x 2      contexts of descriptor
-                                         small)            reads in flight
-``u_sf_queue``,    ``fme_fifo`` (flops)  4 x 2 each        slot numbers for the
-``u_win_queue``                                            source fetch and window
-=================  ====================  ================  ======================
+======================  ====================  ================  ======================
+storage                 kind                  size              contents
+======================  ====================  ================  ======================
+``u_table``             ``fme_ram_sp``        128 x 48          staged and active
+                        per context                             tables, per context
+``edit_table_q``        flops                 52 x 48           edit table, per
+                                                                context
+``copied_q``            flops                 52                rows already copied,
+                                                                per context
+``edit_cfg_q``,         flops                 3 x 57            configuration fields,
+``slot_cfg_q``                                                  per context
+``desc_q``              flops                 329               held descriptor, per
+                                                                context
+``last_dec_addr_q``,    flops                 2 x 40            decimated outputs of
+``older_dec_addr_q``                                            the last two pictures,
+                                                                per context
+``cfg_q``               flops                 4 x 547           slot table
+``u_cpl_queue``         ``fme_fifo`` (flops)  32 x 83           completion entries
+``u_tag_fifo``          ``fme_fifo`` (flops)  8 x 3 (4 x 2      contexts of descriptor
+                                              small)            reads in flight
+``u_sf_queue``,         ``fme_fifo`` (flops)  4 x 2 each        slot numbers for the
+``u_win_queue``                                                 source fetch and window
+======================  ====================  ================  ======================
 
 The slot contents are reset because their context and dependency fields
 steer control. Descriptor and bank data flops are not reset.

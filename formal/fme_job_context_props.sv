@@ -35,7 +35,6 @@ module fme_job_context_props
 );
 
   logic                       rst_n;
-  logic                       ctx_reg_req_ready_o;
   logic                       ctx_reg_rsp_valid_o;
   logic      [REG_DATA_W-1:0] ctx_reg_rsp_rdata_o;
   logic                       ctx_fetch_need_o;
@@ -64,14 +63,18 @@ module fme_job_context_props
   logic      [REG_DATA_W-1:0] search_word;
   logic      [REG_DATA_W-1:0] temporal_word;
   cfg_t                       edit_q;
-  logic                       commit_request;
+  logic                       table_write;
+  logic                       row_unsaved;
+  logic                       req_fire_q;
   logic                       commit_write;
   logic                       commit_valid;
   logic                       copy_running;
   logic                       abort_write;
   logic                       read_epoch_q;
   logic                       read_status_q;
+  logic                       read_submit_q;
   logic      [REG_DATA_W-1:0] epoch_word_q;
+  logic      [REG_DATA_W-1:0] submit_word_q;
   logic      [           2:0] status_bits_q;
 
   // epoch model
@@ -120,7 +123,6 @@ module fme_job_context_props
       .reg_ctx_req_offset_i    (reg_ctx_req_offset_i),
       .reg_ctx_req_wdata_i     (reg_ctx_req_wdata_i),
       .reg_ctx_req_wstrb_i     (reg_ctx_req_wstrb_i),
-      .ctx_reg_req_ready_o     (ctx_reg_req_ready_o),
       .ctx_reg_rsp_valid_o     (ctx_reg_rsp_valid_o),
       .ctx_reg_rsp_rdata_o     (ctx_reg_rsp_rdata_o),
       .ctx_fetch_need_o        (ctx_fetch_need_o),
@@ -211,7 +213,7 @@ module fme_job_context_props
     return merged;
   endfunction
 
-  assign req_fire = reg_ctx_req_valid_i && ctx_reg_req_ready_o;
+  assign req_fire = reg_ctx_req_valid_i;
   assign write_fire = req_fire && reg_ctx_req_write_i;
   assign size_word = merge({4'b0, edit_q.height, 4'b0, edit_q.width});
   assign search_word = merge({6'b0, edit_q.refs, 1'b0, edit_q.range_y, 8'b0, edit_q.range_x});
@@ -229,21 +231,31 @@ module fme_job_context_props
   endfunction
 
   assign copy_running = u_context.copy_busy_q;
-  assign commit_request = reg_ctx_req_valid_i && reg_ctx_req_write_i &&
-      (reg_ctx_req_offset_i == CTX_COMMIT);
+  assign table_write = write_fire && reg_ctx_req_offset_i[9] &&
+      (reg_ctx_req_offset_i[8:3] <= 6'(QP_COUNT - 1));
+  assign row_unsaved = !u_context.copied_wide[reg_ctx_req_offset_i[8:3]];
   assign commit_write = write_fire && (reg_ctx_req_offset_i == CTX_COMMIT);
   assign commit_valid = commit_write && fields_valid(edit_q) && !copy_running;
   assign abort_write = write_fire && (reg_ctx_req_offset_i == CTX_ABORT);
 
-  // EPOCH and CTX_STATUS as the specification lays them out, answered one cycle later
+  // EPOCH, SUBMIT_EPOCH and CTX_STATUS as the specification lays them out, answered one
+  // cycle later
   always @(posedge clk) begin
     if (!rst_n) begin
       read_epoch_q  <= 1'b0;
       read_status_q <= 1'b0;
+      read_submit_q <= 1'b0;
+      req_fire_q    <= 1'b0;
     end else begin
-      read_epoch_q  <= req_fire && !reg_ctx_req_write_i && (reg_ctx_req_offset_i == CTX_EPOCH);
+      req_fire_q <= req_fire;
+      read_epoch_q <= req_fire && !reg_ctx_req_write_i && (reg_ctx_req_offset_i == CTX_EPOCH);
       read_status_q <= req_fire && !reg_ctx_req_write_i && (reg_ctx_req_offset_i == CTX_STATUS);
-      epoch_word_q  <= {(staged_valid_q ? staged_epoch_q : EPOCH_W'(0)), active_epoch_q};
+      read_submit_q <= req_fire && !reg_ctx_req_write_i &&
+          (reg_ctx_req_offset_i == CTX_SUBMIT_EPOCH);
+      epoch_word_q <= {(staged_valid_q ? staged_epoch_q : EPOCH_W'(0)), active_epoch_q};
+      submit_word_q <= {
+        15'b0, staged_valid_q || active_valid_q, staged_valid_q ? staged_epoch_q : active_epoch_q
+      };
       status_bits_q <= {active_valid_q, staged_valid_q, copy_running};
     end
   end
@@ -413,17 +425,23 @@ module fme_job_context_props
       if (CHECK_BINDING && read_epoch_q) begin
         assert (ctx_reg_rsp_valid_o && ctx_reg_rsp_rdata_o == epoch_word_q);
       end
+      if (CHECK_BINDING && read_submit_q) begin
+        assert (ctx_reg_rsp_valid_o && ctx_reg_rsp_rdata_o == submit_word_q);
+      end
       if (CHECK_BINDING && read_status_q) begin
         assert (ctx_reg_rsp_valid_o);
         assert ({ctx_reg_rsp_rdata_o[17:16], ctx_reg_rsp_rdata_o[11]} == status_bits_q);
       end
 
       if (CHECK_EPOCHS) begin
-        // a COMMIT is never held, and it is rejected when the fields are invalid or the
-        // copy runs
-        if (commit_request) begin
-          assert (ctx_reg_req_ready_o);
+        // every request is answered in the next cycle, and a table write during the copy
+        // keeps its context out of dispatch for that cycle
+        assert (ctx_reg_rsp_valid_o == req_fire_q);
+        if (table_write && copy_running && row_unsaved) begin
+          assert (!ctx_sched_ready_o);
         end
+
+        // a COMMIT is rejected when the fields are invalid or the copy runs
         assert (ctx_job_commit_reject_o == (commit_write && !commit_valid));
 
         // a descriptor refused for its epoch never runs and retires as an epoch error

@@ -70,6 +70,7 @@
 #define FME_EPOCH                 0x034u
 #define FME_ABORT                 0x038u
 #define FME_CTX_STATUS            0x03Cu
+#define FME_SUBMIT_EPOCH          0x040u
 #define FME_QP_THR(qp)            (0x200u + 8u * (unsigned)(qp))
 #define FME_QP_LAMBDA(qp)         (0x204u + 8u * (unsigned)(qp))
 #define FME_QP_COUNT              52u
@@ -99,6 +100,10 @@
 #define FME_EPOCH_STAGED_SHIFT    16
 #define FME_EPOCH_STAGED_MASK     0xFFFF0000u
 #define FME_EPOCH_COUNT           65536u
+
+#define FME_SUBMIT_EPOCH_SHIFT    0
+#define FME_SUBMIT_EPOCH_MASK     0x0000FFFFu
+#define FME_SUBMIT_EPOCH_VALID    0x00010000u
 
 #define FME_CTX_STATUS_ABORT_PENDING   0x00000001u
 #define FME_CTX_STATUS_ABORT_DONE      0x00000002u

@@ -31,6 +31,7 @@ module fme_job_checker
 
     input logic              slot_alloc,
     input logic [SLOT_W-1:0] slot_alloc_slot,
+    input logic              slot_alloc_older_failed,
     input logic              cpl_push,
     input logic              cpl_in_ready,
     input logic              sf_queue_in_ready,
@@ -220,6 +221,9 @@ module fme_job_checker
                               job_slot_state[2].busy, job_slot_state[3].busy}
   ) >= 2);
 
+  job_dependency_two_back_c :
+  cover property (slot_alloc && slot_alloc_older_failed);
+
   job_limit_lowered_c :
   cover property (checker_busy_q[0] && job_slot_state[0].busy &&
                   job_slot_state[0].ctu_limit < checker_limit_q[0]);
@@ -246,10 +250,14 @@ module fme_job_context_checker
     input logic               active_valid,
     input logic [EPOCH_W-1:0] active_epoch,
     input logic               request_valid,
-    input logic               request_ready,
     input logic               request_commit,
     input logic               request_save,
-    input logic               copy_port_free,
+    input logic               desc_ready,
+    input logic               sched_ready,
+    input logic               sched_check,
+    input logic               sched_fire_last,
+    input logic               ram_enable,
+    input logic               ram_write,
     input logic               copy_busy,
     input logic               commit_fire,
     input logic               commit_reject
@@ -267,14 +275,19 @@ module fme_job_context_checker
   assert property (staged_valid && active_valid |-> staged_epoch != active_epoch)
   else $error("job: staged epoch %0d equals the active epoch", staged_epoch);
 
-  // register port, never held by the copy
-  job_context_commit_not_held_a :
-  assert property (request_valid && request_commit |-> request_ready)
-  else $error("job: COMMIT held at the register port");
+  // register port, never held: a save takes the table RAM in its own cycle, and its
+  // context sits out the dispatch check
+  job_context_commit_applied_a :
+  assert property (request_valid && request_commit |-> commit_fire)
+  else $error("job: COMMIT not applied in the cycle it reached its context");
 
-  job_context_wait_for_save_a :
-  assert property (request_valid && !request_ready |-> request_save && !copy_port_free)
-  else $error("job: register request held without a save against dispatch");
+  job_context_save_no_check_a :
+  assert property (request_valid && request_save |-> !sched_ready && !sched_check)
+  else $error("job: context checked for dispatch while a row save is pending");
+
+  job_context_save_written_a :
+  assert property (request_valid && request_save |-> ram_enable && ram_write)
+  else $error("job: row save without a table RAM write");
 
   job_context_commit_during_copy_a :
   assert property (commit_fire && copy_busy |-> commit_reject)
@@ -282,6 +295,12 @@ module fme_job_context_checker
 
   job_context_commit_during_copy_c :
   cover property (commit_fire && copy_busy);
+
+  job_context_save_after_pick_c :
+  cover property (request_valid && request_save && sched_fire_last);
+
+  job_context_save_holds_dispatch_c :
+  cover property (request_valid && request_save && desc_ready);
 
   // verilator lint_on SYNCASYNCNET
 

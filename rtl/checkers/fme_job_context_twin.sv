@@ -11,7 +11,8 @@ module fme_job_context_twin
     input logic [CTX_OFFSET_W-1:0] reg_ctx_req_offset_i,
     input logic [  REG_DATA_W-1:0] reg_ctx_req_wdata_i,
     input logic [  REG_STRB_W-1:0] reg_ctx_req_wstrb_i,
-    input logic                    ctx_reg_req_ready_o,
+    input logic                    ctx_reg_rsp_valid_o,
+    input logic [  REG_DATA_W-1:0] ctx_reg_rsp_rdata_o,
 
     input logic               fetch_ctx_grant_i,
     input logic               fetch_ctx_beat_valid_i,
@@ -62,6 +63,8 @@ module fme_job_context_twin
   logic                  twin_in_abort_q;
   logic                  twin_abort_q;
   logic                  twin_read_open_q;
+  logic                  twin_submit_read_q;
+  logic [REG_DATA_W-1:0] twin_submit_word_q;
 
   function automatic logic [REG_DATA_W-1:0] twin_merge(input logic [REG_DATA_W-1:0] old_value,
                                                        input logic [REG_DATA_W-1:0] new_value,
@@ -73,7 +76,7 @@ module fme_job_context_twin
     return merged;
   endfunction
 
-  assign twin_write = reg_ctx_req_valid_i && ctx_reg_req_ready_o && reg_ctx_req_write_i;
+  assign twin_write = reg_ctx_req_valid_i && reg_ctx_req_write_i;
   assign twin_size_word = twin_merge(
       {4'b0, twin_edit_q.height, 4'b0, twin_edit_q.width}, reg_ctx_req_wdata_i, reg_ctx_req_wstrb_i
   );
@@ -149,6 +152,22 @@ module fme_job_context_twin
         twin_staged_epoch_q <= twin_commit_epoch;
         twin_staged_cfg_q   <= twin_edit_q;
       end
+    end
+  end
+
+  // SUBMIT_EPOCH as the epochs stand in the cycle of the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_submit_read_q <= 1'b0;
+      twin_submit_word_q <= '0;
+    end else begin
+      twin_submit_read_q <= reg_ctx_req_valid_i && !reg_ctx_req_write_i &&
+          (reg_ctx_req_offset_i == CTX_SUBMIT_EPOCH);
+      twin_submit_word_q <= {
+        15'b0,
+        twin_staged_valid_q || twin_active_valid_q,
+        twin_staged_valid_q ? twin_staged_epoch_q : twin_active_epoch_q
+      };
     end
   end
 
@@ -233,6 +252,16 @@ module fme_job_context_twin
                    ctx_cpl_retire_status_o == STATUS_ABORTED)
   else $error("context twin: descriptor of an abort retired as %0d", ctx_cpl_retire_status_o);
 
+  context_twin_submit_epoch_a :
+  assert property (twin_submit_read_q |-> ctx_reg_rsp_valid_o &&
+                   ctx_reg_rsp_rdata_o == twin_submit_word_q)
+  else
+    $error(
+        "context twin: SUBMIT_EPOCH read 0x%08h, expected 0x%08h",
+        ctx_reg_rsp_rdata_o,
+        twin_submit_word_q
+    );
+
   context_twin_abort_done_a :
   assert property (ctx_job_abort_done_o |->
                    !twin_held_q && !twin_read_open_q && sched_ctx_inflight_i == '0)
@@ -250,7 +279,8 @@ bind fme_job_context fme_job_context_twin u_fme_job_context_twin (
     .reg_ctx_req_offset_i   (reg_ctx_req_offset_i),
     .reg_ctx_req_wdata_i    (reg_ctx_req_wdata_i),
     .reg_ctx_req_wstrb_i    (reg_ctx_req_wstrb_i),
-    .ctx_reg_req_ready_o    (ctx_reg_req_ready_o),
+    .ctx_reg_rsp_valid_o    (ctx_reg_rsp_valid_o),
+    .ctx_reg_rsp_rdata_o    (ctx_reg_rsp_rdata_o),
     .fetch_ctx_grant_i      (fetch_ctx_grant_i),
     .fetch_ctx_beat_valid_i (fetch_ctx_beat_valid_i),
     .fetch_ctx_beat_second_i(fetch_ctx_beat_second_i),

@@ -42,9 +42,6 @@ module fme_regfile_checker
   int   checker_ar_count_q;
   int   checker_r_count_q;
   int   checker_bus_open_q;
-  int   checker_bus_wait_q;
-
-  localparam int BusWaitLimit = 1024;
 
   assign checker_aw_fire  = s_axil_awvalid && s_axil_awready;
   assign checker_w_fire   = s_axil_wvalid && s_axil_wready;
@@ -70,15 +67,12 @@ module fme_regfile_checker
     end
   end
 
-  // register bus requests not yet answered, and how long the oldest has waited
+  // register bus requests not yet answered
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checker_bus_open_q <= 0;
-      checker_bus_wait_q <= 0;
     end else begin
       checker_bus_open_q <= checker_bus_open_q + int'(checker_bus_fire) - int'(job_reg_rsp_valid);
-      checker_bus_wait_q <= (job_reg_rsp_valid || checker_bus_open_q == 0) ? 0 :
-          checker_bus_wait_q + 1;
     end
   end
 
@@ -166,8 +160,8 @@ module fme_regfile_checker
   assert property (s_axil_rvalid |-> s_axil_rresp == 2'b00)
   else $error("regfile: read response other than OKAY");
 
-  // register bus answers requests in order, and a request waits in the job unit only
-  // while a table write that saves a row meets a dispatch of its context
+  // register bus answers every request two cycles after taking it, whatever the table
+  // copy or dispatch of its context is doing
   regfile_bus_response_a :
   assert property (job_reg_rsp_valid |-> checker_bus_open_q > 0)
   else $error("regfile: register bus response without a request");
@@ -177,8 +171,12 @@ module fme_regfile_checker
   else $error("regfile: %0d register bus requests open", checker_bus_open_q);
 
   regfile_bus_answered_a :
-  assert property (checker_bus_wait_q < BusWaitLimit)
-  else $error("regfile: register bus request not answered in %0d cycles", BusWaitLimit);
+  assert property (checker_bus_fire |-> ##2 job_reg_rsp_valid)
+  else $error("regfile: register bus request not answered two cycles after it was taken");
+
+  regfile_bus_response_timed_a :
+  assert property (job_reg_rsp_valid |-> $past(checker_bus_fire, 2))
+  else $error("regfile: register bus response not two cycles after its request");
 
   // reachability
   regfile_write_stall_c :

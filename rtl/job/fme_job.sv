@@ -80,7 +80,6 @@ module fme_job
   logic [REG_DATA_W-1:0] req_wdata_q;
   logic [REG_STRB_W-1:0] req_wstrb_q;
   logic req_accept;
-  logic req_done;
 
   // register bus decode
   logic [RegionW-1:0] req_region;
@@ -88,7 +87,6 @@ module fme_job
   logic req_in_range;
   logic [CtxIndexW-1:0] req_ctx;
   logic [CONTEXTS-1:0] ctx_req_valid;
-  logic [CONTEXTS-1:0] ctx_req_ready;
   logic [CONTEXTS-1:0] ctx_rsp_valid;
   logic [CONTEXTS-1:0][REG_DATA_W-1:0] ctx_rsp_rdata;
 
@@ -144,18 +142,16 @@ module fme_job
   logic ctu_done_q;
 
   // A request is taken into a register before it is decoded, so the ready seen by the
-  // register file is a flop and holds no path from its valid.
+  // register file is a flop and holds no path from its valid. Every context takes its
+  // request in the cycle after, so the register is free again one cycle later.
   assign job_reg_req_ready = !req_held_q;
   assign req_accept = reg_job_req_valid && !req_held_q;
-  assign req_done = req_held_q && (!req_in_range || ctx_req_ready[req_ctx]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_held_q <= 1'b0;
-    end else if (req_accept) begin
-      req_held_q <= 1'b1;
-    end else if (req_done) begin
-      req_held_q <= 1'b0;
+    end else begin
+      req_held_q <= req_accept;
     end
   end
 
@@ -216,7 +212,6 @@ module fme_job
         .reg_ctx_req_offset_i    (req_addr_q[CTX_OFFSET_W-1:0]),
         .reg_ctx_req_wdata_i     (req_wdata_q),
         .reg_ctx_req_wstrb_i     (req_wstrb_q),
-        .ctx_reg_req_ready_o     (ctx_req_ready[c]),
         .ctx_reg_rsp_valid_o     (ctx_rsp_valid[c]),
         .ctx_reg_rsp_rdata_o     (ctx_rsp_rdata[c]),
         .ctx_fetch_need_o        (ctx_fetch_need[c]),

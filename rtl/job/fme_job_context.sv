@@ -15,7 +15,6 @@ module fme_job_context
     input  logic [CTX_OFFSET_W-1:0] reg_ctx_req_offset_i,
     input  logic [  REG_DATA_W-1:0] reg_ctx_req_wdata_i,
     input  logic [  REG_STRB_W-1:0] reg_ctx_req_wstrb_i,
-    output logic                    ctx_reg_req_ready_o,
     output logic                    ctx_reg_rsp_valid_o,
     output logic [  REG_DATA_W-1:0] ctx_reg_rsp_rdata_o,
 
@@ -94,6 +93,7 @@ module fme_job_context
   logic [EPOCH_W-1:0] active_epoch_q;
   logic [EPOCH_W-1:0] next_epoch_q;
   logic [EPOCH_W-1:0] commit_epoch;
+  logic [EPOCH_W-1:0] submit_epoch;
   logic match_active;
   logic match_staged;
   logic bind_staged;
@@ -199,12 +199,11 @@ module fme_job_context
   assign req_commit = req_write && (reg_ctx_req_offset_i == CTX_COMMIT);
 
   // A table write to a row the copy has not reached first saves that row's committed
-  // value into the RAM, so it waits while dispatch holds the RAM port. Nothing waits for
-  // the copy itself, because a commit during the copy is rejected.
+  // value into the RAM. The context stays out of the dispatch check in that cycle, so the
+  // save always has the RAM port and no request ever waits.
   assign copied_wide = (1 << QP_W)'(copied_q);
   assign save_needed = copy_busy_q && req_table_write && !copied_wide[req_qp];
-  assign ctx_reg_req_ready_o = !(save_needed && !copy_port_free);
-  assign req_fire = reg_ctx_req_valid_i && ctx_reg_req_ready_o;
+  assign req_fire = reg_ctx_req_valid_i;
   assign save_fire = req_fire && save_needed;
 
   // register read values
@@ -226,6 +225,7 @@ module fme_job_context
         end
         CTX_CFG_TEMPORAL: read_data = {16'b0, edit_cfg_q.temporal_thr_v, edit_cfg_q.temporal_thr_h};
         CTX_EPOCH: read_data = {staged_valid_q ? staged_epoch_q : '0, active_epoch_q};
+        CTX_SUBMIT_EPOCH: read_data = {15'b0, staged_valid_q || active_valid_q, submit_epoch};
         CTX_STATUS: begin
           read_data = {
             14'b0,
@@ -269,7 +269,7 @@ module fme_job_context
   assign commit_slot = bind_staged ? active_slot_q : staged_slot;
 
   assign ctx_sched_ready_o = desc_valid_q && (desc_status_q == STATUS_OK) &&
-      !desc_epoch_error_q && !abort_pending_q;
+      !desc_epoch_error_q && !abort_pending_q && !save_fire;
   assign ctx_sched_epoch_ok_o = match_active || match_staged;
   assign ctx_sched_desc_o = desc_q;
   assign ctx_sched_cfg_o = slot_cfg_q[sched_slot];
@@ -283,6 +283,9 @@ module fme_job_context
   // needs no skip, because the next epoch always follows the staged one being bound.
   assign commit_epoch = (active_valid_q && !bind_staged && (next_epoch_q == active_epoch_q)) ?
       next_epoch_q + 1'b1 : next_epoch_q;
+
+  // epoch a descriptor must carry, in one read
+  assign submit_epoch = staged_valid_q ? staged_epoch_q : active_epoch_q;
 
   // bank roles and epochs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,10 +379,11 @@ module fme_job_context
 
   // post-commit copy of the edit table into the new staged slot
   // The copy pauses while the context is checked for dispatch and in the cycle after a
-  // pick, so the RAM output stays put until dispatch has taken the row, whatever the
-  // macro does on a write. A check without a pick lasts at most one round of the
-  // dispatch arbiter. A saving table write takes the port from the copy for its cycle,
-  // and the copy then steps over the saved row without writing it.
+  // pick, where its row multiplexer may serve the dispatch read. A check without a pick
+  // lasts at most one round of the dispatch arbiter. A saving table write takes the port
+  // from the copy for its cycle, and the copy then steps over the saved row without
+  // writing it. A save in the cycle after a pick leaves the row being read intact,
+  // because the macro changes its output only at the next clock edge.
   assign copy_port_free = !sched_ctx_check_i && !sched_fire_q;
   assign copy_row_last = (copy_row_q == QP_W'(QP_MAX));
   assign copy_step = copy_busy_q && copy_port_free && !save_fire;
@@ -416,11 +420,11 @@ module fme_job_context
 
   // table RAM port: dispatch reads, copy and save writes
   // The port is steered by the dispatch check rather than the pick, to keep the
-  // arbiter off the macro's pins. A check that is not picked reads a row nobody takes.
+  // arbiter off the macro's pins. A check that is not picked reads a row nobody takes,
+  // and a save never meets a check.
   // A row of the slot under copy that is not yet copied is read from the edit table,
   // which still holds it, because a write to such a row saves it first.
-  assign sched_from_edit = copy_busy_q && (sched_slot == copy_slot_q) &&
-      !copied_wide[desc_q.qp];
+  assign sched_from_edit = copy_busy_q && (sched_slot == copy_slot_q) && !copied_wide[desc_q.qp];
   assign ram_en = (sched_ctx_check_i && !sched_from_edit) || copy_write || save_fire;
   assign ram_we = !sched_ctx_check_i;
   assign ram_addr = sched_ctx_check_i ? {sched_slot, desc_q.qp} :

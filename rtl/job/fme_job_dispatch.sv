@@ -52,9 +52,13 @@ module fme_job_dispatch
   logic [CONTEXTS-1:0][SLOT_W-1:0] last_slot_q;
   logic [CONTEXTS-1:0] last_started_q;
   logic [CONTEXTS-1:0] last_failed_q;
-  logic [CONTEXTS-1:0] dispatched_q;
+  logic [CONTEXTS-1:0] last_searched_q;
   logic [CONTEXTS-1:0] last_live;
   axi_addr_t [CONTEXTS-1:0] last_dec_addr_q;
+  logic [CONTEXTS-1:0][SLOT_W-1:0] older_slot_q;
+  logic [CONTEXTS-1:0] older_failed_q;
+  axi_addr_t [CONTEXTS-1:0] older_dec_addr_q;
+  logic [CONTEXTS-1:0] searches;
 
   // select stage
   logic [SLOT_COUNT-1:0] slot_free;
@@ -74,6 +78,8 @@ module fme_job_dispatch
   cfg_t s1_cfg_q;
   logic s1_first_q;
   logic s1_prev_failed_q;
+  logic s1_prev_searched_q;
+  logic s1_older_failed_q;
   logic s1_dep_valid_q;
   logic [SLOT_W-1:0] s1_dep_slot_q;
   logic [CTU_COORD_W:0] s1_cols;
@@ -86,7 +92,9 @@ module fme_job_dispatch
   axi_addr_t s2_out_addr_q;
   slot_t s2_slot_cfg_q;
   logic s2_prev_failed_q;
+  logic s2_older_failed_q;
   logic [REF_COUNT-1:0] s2_pred_dec_match;
+  logic [REF_COUNT-1:0] s2_older_dec_match;
   axi_addr_t s2_mfield_addr;
   axi_addr_t s2_dec_addr;
   axi_addr_t s2_count_2048;
@@ -162,26 +170,52 @@ module fme_job_dispatch
     end
   end
 
-  // per-context tracking
+  // whether the held picture of each context searches a reference, as s2 will find it
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      searches[c] = 1'b0;
+      for (int r = 0; r < REF_COUNT; r++) begin
+        if (ctx_sched_desc_i[c].ref_supplied[r] && (32'(ctx_sched_cfg_i[c].refs) > r)) begin
+          searches[c] = 1'b1;
+        end
+      end
+      searches[c] = searches[c] && !ctx_sched_new_geometry_i[c];
+    end
+  end
+
+  // per-context tracking of the last two pictures dispatched
+  // The older one has ended by the next pick, but a failure may still reach it while the
+  // last one is in flight, so both follow the fail reports.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_q     <= '0;
-      last_slot_q    <= '0;
-      last_started_q <= '0;
-      last_failed_q  <= '0;
-      dispatched_q   <= '0;
+      inflight_q      <= '0;
+      last_slot_q     <= '0;
+      last_started_q  <= '0;
+      last_failed_q   <= '0;
+      last_searched_q <= '0;
+      older_slot_q    <= '0;
+      older_failed_q  <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         logic up;
         logic down;
-        up   = sched_ctx_fire_o[c];
-        down = 1'b0;
+        logic last_fail;
+        logic older_fail;
+        up         = sched_ctx_fire_o[c];
+        down       = 1'b0;
+        last_fail  = 1'b0;
+        older_fail = 1'b0;
         for (int s = 0; s < SLOT_COUNT; s++) begin
           if (slot_release_i[s] && (32'(slot_cfg_i[s].ctx) == c)) begin
             down = 1'b1;
           end
-          if (slot_fail_i[s] && (32'(slot_cfg_i[s].ctx) == c) && (last_slot_q[c] == SLOT_W'(s))) begin
-            last_failed_q[c] <= 1'b1;
+          if (slot_fail_i[s] && (32'(slot_cfg_i[s].ctx) == c)) begin
+            if (last_slot_q[c] == SLOT_W'(s)) begin
+              last_fail = 1'b1;
+            end
+            if (older_slot_q[c] == SLOT_W'(s)) begin
+              older_fail = 1'b1;
+            end
           end
         end
         if (up != down) begin
@@ -192,17 +226,26 @@ module fme_job_dispatch
           last_started_q[c] <= 1'b1;
         end
         if (up) begin
-          last_slot_q[c]    <= slot_pick;
-          last_started_q[c] <= 1'b0;
-          last_failed_q[c]  <= 1'b0;
-          dispatched_q[c]   <= 1'b1;
+          last_slot_q[c]     <= slot_pick;
+          last_started_q[c]  <= 1'b0;
+          last_failed_q[c]   <= 1'b0;
+          last_searched_q[c] <= searches[c];
+          older_slot_q[c]    <= last_slot_q[c];
+          older_failed_q[c]  <= last_failed_q[c] || last_fail;
+        end else begin
+          if (last_fail) begin
+            last_failed_q[c] <= 1'b1;
+          end
+          if (older_fail) begin
+            older_failed_q[c] <= 1'b1;
+          end
         end
       end
     end
   end
 
   assign sched_ctx_inflight_o = inflight_q;
-  assign sched_ctx_colmv_usable_o = dispatched_q & ~last_failed_q;
+  assign sched_ctx_colmv_usable_o = last_searched_q & ~last_failed_q;
 
   // Completions of a context wait while one of its pictures is between selection and
   // the slot write, so the new picture's predecessor stays in the table meanwhile.
@@ -233,12 +276,14 @@ module fme_job_dispatch
 
   always_ff @(posedge clk) begin
     if (pick_valid) begin
-      s1_desc_q        <= ctx_sched_desc_i[pick_ctx];
-      s1_cfg_q         <= ctx_sched_cfg_i[pick_ctx];
-      s1_first_q       <= ctx_sched_new_geometry_i[pick_ctx];
-      s1_prev_failed_q <= last_failed_q[pick_ctx];
-      s1_dep_valid_q   <= last_live[pick_ctx];
-      s1_dep_slot_q    <= last_slot_q[pick_ctx];
+      s1_desc_q          <= ctx_sched_desc_i[pick_ctx];
+      s1_cfg_q           <= ctx_sched_cfg_i[pick_ctx];
+      s1_first_q         <= ctx_sched_new_geometry_i[pick_ctx];
+      s1_prev_failed_q   <= last_failed_q[pick_ctx];
+      s1_prev_searched_q <= last_searched_q[pick_ctx];
+      s1_older_failed_q  <= older_failed_q[pick_ctx];
+      s1_dep_valid_q     <= last_live[pick_ctx];
+      s1_dep_slot_q      <= last_slot_q[pick_ctx];
     end
   end
 
@@ -263,6 +308,7 @@ module fme_job_dispatch
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
       s2_prev_failed_q            <= s1_prev_failed_q;
+      s2_older_failed_q           <= s1_older_failed_q;
       s2_out_addr_q               <= s1_desc_q.out_addr;
       s2_slot_cfg_q.ctx           <= CTX_W'(s1_ctx_q);
       s2_slot_cfg_q.poc           <= s1_desc_q.poc;
@@ -288,7 +334,8 @@ module fme_job_dispatch
         s2_slot_cfg_q.ref_use[r] <= s1_desc_q.ref_supplied[r] && (32'(s1_cfg_q.refs) > r) &&
             !s1_first_q;
       end
-      s2_slot_cfg_q.colmv_use <= s1_desc_q.colmv_supplied && !s1_first_q && !s1_prev_failed_q;
+      s2_slot_cfg_q.colmv_use <= s1_desc_q.colmv_supplied && !s1_first_q && !s1_prev_failed_q &&
+          s1_prev_searched_q;
     end
   end
 
@@ -300,10 +347,11 @@ module fme_job_dispatch
       AXI_ADDR_W'({s2_slot_cfg_q.ctu_count, 10'b0});
   assign pred_mfield_addr = slot_cfg_i[s2_slot_cfg_q.dep_slot].mfield_addr;
 
-  // decimated output of the context's previous picture, kept past its completion
+  // decimated outputs of the context's last two pictures, kept past their completion
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
-      last_dec_addr_q[s2_ctx_q] <= s2_dec_addr;
+      last_dec_addr_q[s2_ctx_q]  <= s2_dec_addr;
+      older_dec_addr_q[s2_ctx_q] <= last_dec_addr_q[s2_ctx_q];
     end
   end
 
@@ -311,6 +359,8 @@ module fme_job_dispatch
     for (int r = 0; r < REF_COUNT; r++) begin
       s2_pred_dec_match[r] = s2_slot_cfg_q.ref_use[r] &&
           (s2_slot_cfg_q.ref_dec_addr[r] == last_dec_addr_q[s2_ctx_q]);
+      s2_older_dec_match[r] = s2_slot_cfg_q.ref_use[r] &&
+          (s2_slot_cfg_q.ref_dec_addr[r] == older_dec_addr_q[s2_ctx_q]);
     end
   end
 
@@ -324,8 +374,10 @@ module fme_job_dispatch
   end
 
   // A reference to the output of a previous picture that has already failed fails the new
-  // picture at once, whether or not that picture is still in flight.
-  assign sched_slot_pred_failed_o = s2_prev_failed_q && (|s2_pred_dec_match);
+  // picture at once, whether or not that picture is still in flight. The picture before
+  // the predecessor has always ended by the pick, so its failure is final there.
+  assign sched_slot_pred_failed_o = (s2_prev_failed_q && (|s2_pred_dec_match)) ||
+      (s2_older_failed_q && (|s2_older_dec_match));
 
   assign sched_slot_alloc_o = s2_valid_q;
   assign sched_slot_alloc_slot_o = s2_slot_q;

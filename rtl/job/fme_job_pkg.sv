@@ -23,6 +23,7 @@ package fme_job_pkg;
   localparam logic [CTX_OFFSET_W-1:0] CTX_EPOCH = 10'h034;
   localparam logic [CTX_OFFSET_W-1:0] CTX_ABORT = 10'h038;
   localparam logic [CTX_OFFSET_W-1:0] CTX_STATUS = 10'h03C;
+  localparam logic [CTX_OFFSET_W-1:0] CTX_SUBMIT_EPOCH = 10'h040;
 
   // ring
   localparam int RING_INDEX_W = 13;

@@ -537,9 +537,10 @@ module tb_regs
   endtask
 
   // expected slot contents, from the interface rules
+  // field_unusable: the previous picture failed or searched no reference
   function automatic slot_t expected_slot(
       input descriptor_t d, input config_t cfg, input logic [31:0] thr, input logic [31:0] lambda,
-      input bit first, input bit previous_failed, input bit predecessor, input int predecessor_slot,
+      input bit first, input bit field_unusable, input bit predecessor, input int predecessor_slot,
       input slot_t predecessor_cfg);
     slot_t s;
     int cols;
@@ -568,7 +569,7 @@ module tb_regs
       s.ref_luma_addr[r] = AXI_ADDR_W'(d.ref_luma[r]);
       s.ref_dec_addr[r] = AXI_ADDR_W'(d.ref_dec[r]);
     end
-    s.colmv_use = d.colmv_supplied && !first && !previous_failed;
+    s.colmv_use = d.colmv_supplied && !first && !field_unusable;
     s.src_addr = AXI_ADDR_W'(d.src);
     s.colmv_addr = AXI_ADDR_W'(d.colmv);
     s.record_addr = AXI_ADDR_W'(d.out);

@@ -568,3 +568,140 @@ task automatic test_event_races();
   axil_write(16'(hdr("FME_IRQ_STATUS")), 32'(hdr("FME_IRQ_MASK")));
   axil_write(16'(hdr("FME_IRQ_ENABLE")), 32'h0);
 endtask
+
+// A table write to a row the copy has not reached, timed so that its request reaches the
+// context in the cycle the context would be checked for dispatch, with a read of another
+// context right behind it. The context sits out that cycle, and neither access may take
+// longer than the same pair with a write to a row the copy has passed.
+bit save_watch = 1'b0;
+longint unsigned save_request_cycle;
+longint unsigned save_fire_cycle;
+longint unsigned save_check_cycle;
+bit save_met_check;
+
+// dispatch eligibility of the copy context, leaving out a pending save
+function automatic bit copy_context_checkable();
+  return u_job.g_context[COPY_CTX].u_context.desc_valid_q &&
+      (u_job.g_context[COPY_CTX].u_context.desc_status_q == STATUS_OK) &&
+      !u_job.g_context[COPY_CTX].u_context.desc_epoch_error_q &&
+      !u_job.g_context[COPY_CTX].u_context.abort_pending_q && reg_job_enable &&
+      u_job.u_dispatch.slot_free_any && ((u_job.u_dispatch.inflight_q[COPY_CTX] == 2'd0) ||
+      ((u_job.u_dispatch.inflight_q[COPY_CTX] == 2'd1) &&
+      u_job.u_dispatch.last_started_q[COPY_CTX]));
+endfunction
+
+always @(posedge clk) begin
+  if (save_watch) begin
+    if (u_job.g_context[COPY_CTX].u_context.reg_ctx_req_valid_i &&
+        u_job.g_context[COPY_CTX].u_context.req_table_write && save_request_cycle == 0) begin
+      save_request_cycle = cycle_count;
+    end
+    if (u_job.g_context[COPY_CTX].u_context.save_fire) begin
+      save_fire_cycle = cycle_count;
+      save_met_check  = copy_context_checkable();
+    end
+    if (u_job.u_dispatch.sched_ctx_check_o[COPY_CTX] && save_check_cycle == 0) begin
+      save_check_cycle = cycle_count;
+    end
+  end
+end
+
+task automatic save_trial(input int row, input int delay, output int write_cycles,
+                          output int read_cycles, output int check_offset,
+                          output int request_offset);
+  descriptor_t d;
+  logic [31:0] value;
+  longint unsigned commit_done;
+  longint unsigned base;
+  longint unsigned w_cycle;
+  longint unsigned b_cycle;
+  int first;
+
+  axil_read(ctx_reg(COPY_CTX, "FME_SUBMIT_EPOCH"), value);
+  check((value & 32'(hdr("FME_SUBMIT_EPOCH_VALID"))) != 0, "copy context has an epoch to submit");
+  d = copy_descriptor(int'((value & 32'(hdr("FME_SUBMIT_EPOCH_MASK"))) >> hdr(
+                      "FME_SUBMIT_EPOCH_SHIFT")), 12, 0);
+
+  // the first picture waits for its first start, the second is held behind it
+  first = picture_cfg.size();
+  start_gate[first] = 0;
+  for (int k = 0; k < 2; k++) begin
+    d.poc = 950 + first + k;
+    d.out = OUT_COPY + 64'(d.poc) * 64'h1_0000;
+    store_descriptor(RING2_BASE, copy_ring_index, d);
+    copy_ring_index = (copy_ring_index + 1) % 64;
+  end
+  axil_write(ctx_reg(COPY_CTX, "FME_RING_TAIL"), 32'(copy_ring_index));
+  wait_pictures(first + 1);
+  repeat (40) @(negedge clk);
+  check(u_job.g_context[COPY_CTX].u_context.desc_valid_q, "second picture held for dispatch");
+
+  timed_write(ctx_reg(COPY_CTX, "FME_COMMIT"), 32'h1, commit_done);
+  open_write_address(16'(fme_regs_ctx_base(COPY_CTX) + fme_regs_qp_thr(row)));
+  save_request_cycle = 0;
+  save_fire_cycle = 0;
+  save_check_cycle = 0;
+  save_met_check = 1'b0;
+  save_watch = 1'b1;
+  base = cycle_count + 4;
+  fork
+    begin
+      while (cycle_count < base) @(posedge clk);
+      #1 start_gate.delete(first);
+    end
+    begin
+      close_write_data(table_thr(row, 60), longint'(base) + longint'(delay), w_cycle);
+      b_cycle = cycle_count;
+    end
+    begin
+      while (cycle_count < longint'(base) + longint'(delay) + 1) @(negedge clk);
+      timed_read(ctx_reg(0, "FME_CFG_TEMPORAL"), value, read_cycles);
+    end
+  join
+  wait_pictures(first + 2);
+  save_watch = 1'b0;
+  write_cycles = int'(b_cycle - w_cycle);
+  check_offset = int'(save_check_cycle) - int'(base);
+  request_offset = int'(save_request_cycle) - int'(base) - delay;
+
+  wait_completions(2);
+  expect_completion(COPY_CTX, status_ok, 1, 950 + first, "picture ahead of the saving write");
+  expect_completion(COPY_CTX, status_ok, 1, 951 + first, "picture checked around the saving write");
+  wait_copy_done(COPY_CTX);
+  expect_read(16'(fme_regs_ctx_base(COPY_CTX) + fme_regs_qp_thr(row)), table_thr(row, 60),
+              $sformatf("row %0d written during the copy", row));
+endtask
+
+task automatic test_save_against_dispatch();
+  int write_cycles;
+  int read_cycles;
+  int check_offset;
+  int request_offset;
+  int aligned;
+  int reference_write[3];
+  int reference_read[3];
+  int hits = 0;
+
+  // the first trial finds the cycles of the check and of the request's arrival
+  save_trial(0, 20, write_cycles, read_cycles, check_offset, request_offset);
+  aligned = check_offset - request_offset;
+  $display("save: context checked %0d cycles after the release, a write request arrives %0d cycles after its data",
+           check_offset, request_offset);
+  for (int k = 0; k < 3; k++) begin
+    save_trial(0, aligned + k - 1, reference_write[k], reference_read[k], check_offset,
+               request_offset);
+    check(save_fire_cycle == 0, "write to a copied row saves nothing");
+    save_trial(51, aligned + k - 1, write_cycles, read_cycles, check_offset, request_offset);
+    check(save_fire_cycle != 0, "write to row 51 saves it");
+    if (save_met_check) begin
+      hits++;
+      check(save_check_cycle > save_fire_cycle, "context not checked in the cycle of its save");
+    end
+    $display("save: offset %0d, save %s the check, write %0d cycles (reference %0d), read behind it %0d (reference %0d)",
+             k - 1, save_met_check ? "met" : "missed", write_cycles, reference_write[k],
+             read_cycles, reference_read[k]);
+    check(write_cycles == reference_write[k], "a saving write is answered as fast as any other");
+    check(read_cycles == reference_read[k], "a read of another context behind a saving write is not delayed");
+  end
+  check(hits > 0, "a saving write met its context's dispatch check");
+endtask

@@ -24,6 +24,13 @@ function automatic logic [31:0] epoch_valid_mask();
   return 32'(hdr("FME_CTX_STATUS_STAGED_VALID") | hdr("FME_CTX_STATUS_ACTIVE_VALID"));
 endfunction
 
+// SUBMIT_EPOCH: the staged epoch if one is staged, else the active one, and its valid bit
+task automatic expect_submit_epoch(input int ctx_index, input bit valid, input int epoch,
+                                   input string what);
+  expect_read(ctx_reg(ctx_index, "FME_SUBMIT_EPOCH"), 32'((valid ? hdr("FME_SUBMIT_EPOCH_VALID"
+              ) : 0) | (epoch << hdr("FME_SUBMIT_EPOCH_SHIFT"))), what);
+endtask
+
 // active epoch and its valid bit, whatever is staged
 task automatic expect_epoch_active(input int ctx_index, input int epoch, input string what);
   logic [31:0] value;
@@ -84,6 +91,7 @@ task automatic test_reset_values();
       "FME_CFG_SEARCH",
       "FME_CFG_TEMPORAL",
       "FME_EPOCH",
+      "FME_SUBMIT_EPOCH",
       "FME_CTX_STATUS"
   };
   expect_read(16'(hdr("FME_ID")), 32'(hdr("FME_ID_VALUE")), "ID");
@@ -202,6 +210,8 @@ task automatic test_fields();
   end
   axil_write(ctx_reg(2, "FME_EPOCH"), 32'hFFFF_FFFF);
   expect_read(ctx_reg(2, "FME_EPOCH"), 32'h0, "EPOCH ignores writes");
+  axil_write(ctx_reg(2, "FME_SUBMIT_EPOCH"), 32'hFFFF_FFFF);
+  expect_read(ctx_reg(2, "FME_SUBMIT_EPOCH"), 32'h0, "SUBMIT_EPOCH ignores writes");
 
   // counters and their clear
   repeat (3) begin
@@ -329,6 +339,7 @@ task automatic test_commit();
   wait_copy_done(1);
   expect_read(ctx_reg(1, "FME_CTX_STATUS"), 32'(hdr("FME_CTX_STATUS_STAGED_VALID")),
               "copy ended");
+  expect_submit_epoch(1, 1'b1, 0, "SUBMIT_EPOCH gives the staged epoch 0 with none bound");
 
   // a second commit before binding replaces the staged epoch
   write_config(
@@ -336,6 +347,7 @@ task automatic test_commit();
   commit_and_wait(1);
   expect_read(ctx_reg(1, "FME_EPOCH"), 32'(1 << hdr("FME_EPOCH_STAGED_SHIFT")),
               "second commit stages epoch 1");
+  expect_submit_epoch(1, 1'b1, 1, "SUBMIT_EPOCH follows the replacing commit");
   expect_read(16'(hdr("FME_IRQ_STATUS")), 32'(hdr("FME_IRQ_COMMIT_REJECT")),
               "IRQ commit rejected after the invalid commits");
   axil_write(16'(hdr("FME_IRQ_STATUS")), 32'(hdr("FME_IRQ_MASK")));
@@ -432,6 +444,10 @@ task automatic test_dispatch();
                      d[0], cfg_a, table_thr(30, 100), table_lambda(30, 100), 1'b1, 1'b0, 1'b0, 0, '0
                      ));
   compare_slot(picture_cfg[0], expected[0], "picture 0");
+  axil_read(ctx_reg(0, "FME_CTX_STATUS"), value);
+  check((value & 32'(hdr("FME_CTX_STATUS_COLMV_USABLE"))) == 0,
+        "co-located field not usable after a picture that searched no reference");
+  expect_submit_epoch(0, 1'b1, 0, "SUBMIT_EPOCH gives the bound epoch");
 
   // new configuration with a changed row 51, staged while picture 0 runs
   axil_write(16'(fme_regs_ctx_base(0) + fme_regs_qp_thr(51)), table_thr(51, 200));
@@ -439,6 +455,7 @@ task automatic test_dispatch();
   write_config(0, cfg_b);
   wait_copy_done(0);
   commit(0);
+  expect_submit_epoch(0, 1'b1, 1, "SUBMIT_EPOCH gives the staged epoch over the active one");
   axil_write(ctx_reg(0, "FME_RING_TAIL"), 32'd3);
 
   wait_pictures(2);
@@ -452,14 +469,15 @@ task automatic test_dispatch();
                          31, 100
                      ),
                      1'b0,
-                     1'b0,
+                     1'b1,
                      1'b1,
                      slot_queue[0],
                      expected[0]
                      ));
   compare_slot(picture_cfg[1], expected[1], "picture 1");
-  check(picture_cfg[1].dep_ref_dec == 2'b01 && picture_cfg[1].dep_colmv,
-        "picture 1 depends on picture 0's outputs");
+  check(picture_cfg[1].dep_ref_dec == 2'b01 && !picture_cfg[1].colmv_use &&
+        !picture_cfg[1].dep_colmv,
+        "picture 1 depends on picture 0's decimated output only, picture 0 searched nothing");
   axil_read(ctx_reg(0, "FME_CTX_STATUS"), value);
   check((value & 32'(hdr("FME_CTX_STATUS_COLMV_USABLE"))) != 0,
         "co-located field usable while the predecessor runs");
@@ -865,6 +883,79 @@ task automatic test_dependency_chain();
         "co-located field not usable after the chain");
 endtask
 
+// Two references on context 3 (head at 0 of 4): a picture whose second decimated
+// reference is the output of the picture two before it ends with DEPENDENCY when that
+// picture failed, here by a write error reported after its successor was dispatched, and
+// runs when that picture succeeded.
+task automatic test_dependency_two_back();
+  localparam longint unsigned RING3_BASE = 64'h03_4000_0000;
+  localparam longint unsigned OUT_P = 64'h08_0000_0000;
+  localparam longint unsigned OUT_Q = 64'h08_1000_0000;
+  localparam longint unsigned OUT_R = 64'h08_2000_0000;
+  localparam longint unsigned OUT_S = 64'h08_3000_0000;
+  localparam longint unsigned DEC_OFFSET = 3072 * 8;
+  descriptor_t a;
+  descriptor_t b;
+  descriptor_t c;
+  descriptor_t e;
+  int first;
+  int epoch;
+  logic [31:0] value;
+
+  axil_read(ctx_reg(3, "FME_SUBMIT_EPOCH"), value);
+  check((value & 32'(hdr("FME_SUBMIT_EPOCH_VALID"))) != 0, "context 3 has an epoch to submit");
+  epoch = int'((value & 32'(hdr("FME_SUBMIT_EPOCH_MASK"))) >> hdr("FME_SUBMIT_EPOCH_SHIFT"));
+  a = '{
+      ctx_index: 3,
+      epoch: epoch,
+      qp: 22,
+      ref_supplied: 2'b01,
+      colmv_supplied: 1'b0,
+      poc: 620,
+      src: 64'h08_4000_0000,
+      ref_luma: '{64'h08_5000_0000, 64'h08_5100_0000},
+      ref_dec: '{64'h08_6000_0000, 64'h08_6100_0000},
+      colmv: 0,
+      out: OUT_P
+  };
+  b = a;
+  b.poc = 621;
+  b.out = OUT_Q;
+  c = a;
+  c.poc = 622;
+  c.ref_supplied = 2'b11;
+  c.ref_dec[0] = OUT_Q + DEC_OFFSET;
+  c.ref_dec[1] = OUT_P + DEC_OFFSET;
+  c.out = OUT_R;
+  e = c;
+  e.poc = 623;
+  e.ref_dec[0] = 64'h08_6000_0000;
+  e.ref_dec[1] = OUT_Q + DEC_OFFSET;
+  e.out = OUT_S;
+  store_descriptor(RING3_BASE, 0, a);
+  store_descriptor(RING3_BASE, 1, b);
+  store_descriptor(RING3_BASE, 2, c);
+  store_descriptor(RING3_BASE, 3, e);
+
+  first = picture_cfg.size();
+  ack_error_at[first] = 2;
+  axil_write(ctx_reg(3, "FME_RING_TAIL"), 32'd3);
+  axil_write(ctx_reg(3, "FME_RING_TAIL"), 32'd0);
+  wait_completions(4);
+  expect_completion(3, int'(hdr("FME_STATUS_WRITE_ERROR")), 7, 620, "picture two back, failed");
+  expect_completion(3, status_ok, 8, 621, "predecessor");
+  expect_completion(3, int'(hdr("FME_STATUS_DEPENDENCY")), 0, 622,
+                    "picture searching the failed output of the picture two back");
+  expect_completion(3, status_ok, 8, 623, "picture searching the output of a good picture two back");
+  ack_error_at.delete(first);
+  check(picture_cfg.size() == first + 4, "all four pictures dispatched");
+  check(picture_cfg[first+2].ref_use == 2'b11 && picture_cfg[first+3].ref_use == 2'b11,
+        "both references searched");
+  axil_read(ctx_reg(3, "FME_CTX_STATUS"), value);
+  check((value & 32'(hdr("FME_CTX_STATUS_COLMV_USABLE"))) != 0,
+        "co-located field usable after a good picture that searched a reference");
+endtask
+
 // epochs predicted from the interface rules
 typedef struct {
   int next;
@@ -911,6 +1002,8 @@ task automatic expect_epoch(input int ctx_index, input epoch_state_t state, inpu
   expect_read(ctx_reg(ctx_index, "FME_EPOCH"), expected, what);
   axil_read(ctx_reg(ctx_index, "FME_CTX_STATUS"), value);
   check_value(value & epoch_valid_mask(), flags, {what, ", valid bits"});
+  expect_submit_epoch(ctx_index, state.staged_valid || state.active_valid,
+                      state.staged_valid ? state.staged : state.active, {what, ", SUBMIT_EPOCH"});
 endtask
 
 task automatic check_bound_config(input slot_t got, input config_t cfg, input int epoch,
@@ -1130,6 +1223,8 @@ initial begin
   test_errors();
   start_test("dependency chain");
   test_dependency_chain();
+  start_test("dependency two pictures back");
+  test_dependency_two_back();
   start_test("256 commits after a descriptor's epoch");
   test_epoch_reuse();
   if ($test$plusargs("epoch_wrap")) begin
@@ -1146,6 +1241,8 @@ initial begin
   test_copy_binding();
   start_test("clears against delayed events");
   test_event_races();
+  start_test("row save against a dispatch check");
+  test_save_against_dispatch();
 
   check(copy_dispatch_reads > 0, "a dispatch read a bank while its copy ran");
   $display("%0d dispatch reads during a copy", copy_dispatch_reads);
