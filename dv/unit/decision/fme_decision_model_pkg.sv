@@ -375,7 +375,7 @@ package fme_decision_model_pkg;
     // record
     walk(ctu, 64, 0, 0, leaves);
     header[7:0]   = 8'(ctu.slot.ctx);
-    header[15:8]  = ctu.slot.epoch;
+    header[127:112] = ctu.slot.epoch;
     header[21:16] = ctu.slot.qp;
     header[31:24] = 8'(leaves.size());
     header[63:32] = ctu.slot.poc;
