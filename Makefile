@@ -257,6 +257,9 @@ LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 # The temporal classifier is left out of PNR_BLOCKS. Since the result handoff cut its
 # pins to 5,593 it takes the common config, with which the router still left shorts.
+# In a core at the common utilization the router left 279 violations in the decision
+# unit, shorts among them, so its core is sized for 38%.
+PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38
 # The window cache is left out of PNR_BLOCKS. Its clock tree is about 1.2 ns long at
 # the slow corner across a 1.4 mm die. It takes the common config, since its ports are
 # timed against a neighbour clock as late as that tree.
