@@ -51,6 +51,7 @@ module tb_fme;
   localparam int STATUS_DEPENDENCY = 7;
   localparam int EPOCH_VALUES = 65536;
   localparam int ACCESS_SLACK = 2;
+  localparam int PAIR_READS = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -1234,7 +1235,6 @@ module tb_fme;
   // another context right behind the second. A rejected COMMIT must leave the port free, so
   // no read may take longer than on the idle port.
   task automatic commit_pair(int ctx, int other);
-    localparam int READS = 8;
     logic [31:0] status;
     logic [31:0] value;
     logic [31:0] epoch_word;
@@ -1243,7 +1243,7 @@ module tb_fme;
     int worst = 0;
     int first_write;
     int second_write;
-    int read_cycles[READS];
+    int read_cycles[PAIR_READS];
     bit valid = config_valid(edit_config[ctx]);
     wait_copy_done(ctx, status);
     commit_active_epoch(ctx, status, active);
@@ -1260,7 +1260,7 @@ module tb_fme;
       lite_write_measured(context_register(ctx, CTX_COMMIT), 32'h1, second_write);
       begin
         @(posedge clk);
-        for (int index = 0; index < READS; index++)
+        for (int index = 0; index < PAIR_READS; index++)
           lite_read_measured(context_register(other, CTX_STATUS), value, read_cycles[index]);
       end
     join
