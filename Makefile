@@ -257,9 +257,11 @@ LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 # The temporal classifier is left out of PNR_BLOCKS. Since the result handoff cut its
 # pins to 5,593 it takes the common config, with which the router still left shorts.
-# In a core at the common utilization the router left 279 violations in the decision
-# unit, shorts among them, so its core is sized for 38%.
-PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38
+# The router left 279 violations in the decision unit in a core at the common
+# utilization, and 276 in one of two runs at 38%, all of these spacing faults on M4 in
+# the channel between its two macros where the power straps run. Its macros therefore
+# take a 5 um halo, in a core sized for 38%.
+PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 MACRO_PLACE_HALO="5 5"
 # The window cache is left out of PNR_BLOCKS. Its clock tree is about 1.2 ns long at
 # the slow corner across a 1.4 mm die. It takes the common config, since its ports are
 # timed against a neighbour clock as late as that tree.
