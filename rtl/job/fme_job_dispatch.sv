@@ -57,6 +57,7 @@ module fme_job_dispatch
   axi_addr_t [CONTEXTS-1:0] last_dec_addr_q;
   logic [CONTEXTS-1:0][SLOT_W-1:0] older_slot_q;
   logic [CONTEXTS-1:0] older_failed_q;
+  logic [CONTEXTS-1:0] older_live_q;
   axi_addr_t [CONTEXTS-1:0] older_dec_addr_q;
   logic [CONTEXTS-1:0] searches;
 
@@ -185,7 +186,8 @@ module fme_job_dispatch
 
   // per-context tracking of the last two pictures dispatched
   // The older one has ended by the next pick, but a failure may still reach it while the
-  // last one is in flight, so both follow the fail reports.
+  // last one is in flight, so both follow the fail reports. The older one follows them only
+  // until its slot is released, because the last one can take that slot again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q      <= '0;
@@ -195,6 +197,7 @@ module fme_job_dispatch
       last_searched_q <= '0;
       older_slot_q    <= '0;
       older_failed_q  <= '0;
+      older_live_q    <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         logic up;
@@ -213,7 +216,7 @@ module fme_job_dispatch
             if (last_slot_q[c] == SLOT_W'(s)) begin
               last_fail = 1'b1;
             end
-            if (older_slot_q[c] == SLOT_W'(s)) begin
+            if (older_live_q[c] && (older_slot_q[c] == SLOT_W'(s))) begin
               older_fail = 1'b1;
             end
           end
@@ -232,7 +235,11 @@ module fme_job_dispatch
           last_searched_q[c] <= searches[c];
           older_slot_q[c]    <= last_slot_q[c];
           older_failed_q[c]  <= last_failed_q[c] || last_fail;
+          older_live_q[c]    <= last_live[c];
         end else begin
+          if (slot_release_i[older_slot_q[c]]) begin
+            older_live_q[c] <= 1'b0;
+          end
           if (last_fail) begin
             last_failed_q[c] <= 1'b1;
           end
