@@ -121,16 +121,20 @@ JOBS ?= $(shell nproc)
 PARALLEL = $(MAKE) -j$(JOBS) --output-sync=target
 
 # seeded random cases, four a build in test and as many as SEEDS names in random
+# Seeds 1 to 4 draw no write error, so test adds one seed a build that draws one.
 RANDOM_SEEDS ?= 1 2 3 4
 SEEDS        ?= $(RANDOM_SEEDS)
-RANDOM_STEPS  = $(foreach build,$(BUILDS),$(foreach seed,$(SEEDS),$(build)-random-$(seed)))
+RANDOM_WRITE_ERROR_large ?= 22
+RANDOM_WRITE_ERROR_small ?= 26
+RANDOM_STEPS  = $(foreach build,$(BUILDS),$(foreach seed,$(SEEDS) $(RANDOM_EXTRA_$(build)),$(build)-random-$(seed)))
 
 .PHONY: mutant-top test test-steps test-full perf perf-build perf-steps perf-quick perf-release random \
         random-steps timing timing-steps generate verilate sims unit summary clean-results
 
 test:
 	@$(MAKE) clean-results
-	@$(PARALLEL) test-steps SEEDS="$(RANDOM_SEEDS)" TIMING_PAIR_BUILDS=large
+	@$(PARALLEL) test-steps SEEDS="$(RANDOM_SEEDS)" TIMING_PAIR_BUILDS=large \
+	  RANDOM_EXTRA_large="$(RANDOM_WRITE_ERROR_large)" RANDOM_EXTRA_small="$(RANDOM_WRITE_ERROR_small)"
 	@$(MAKE) summary
 
 

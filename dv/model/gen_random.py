@@ -440,7 +440,7 @@ def build(case, plans, run, drawer, out_dir):
     gen_case.write_files(out_dir, layout["memory"], beats, host, notify, info)
     args = [f"+notify_ready={run['notify_ready']}", f"+latency_max={run['latency_max']}",
             f"+ar_ready={run['ar_ready']}", f"+aw_ready={run['aw_ready']}", f"+w_ready={run['w_ready']}",
-            f"+r_gap={run['r_gap']}", f"+r_switch={run['r_switch']}", f"+b_delay={run['b_delay']}"]
+            f"+r_gap={run['r_gap']}", f"+r_switch={run['r_switch']}"]
     if run["irq"]:
         args.append("+irq")
     with open(os.path.join(out_dir, "args.txt"), "w") as handle:
