@@ -447,3 +447,153 @@ start reads the 64x64 register only after the last CTU of the row above in
 the same picture, because the CTUs of a picture reach the motion search
 together and in raster order, and a picture cut short stops at its CTU
 limit.
+
+Code review of the closure landing
+----------------------------------
+
+A code review of the design as it stood after closure found the faults of
+rows 23 to 28 against the requirements. The specification changes that fix
+them were then reviewed like the plan, from the requirements and the
+specification alone, which gave rows 29 to 36. The RTL, the testbench and
+the model follow the fixes, and every row names the test that fails on the
+old behaviour, or says that none does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 23
+     - The requirements name three refinement predictors: the coarse best,
+       the first available spatial neighbour and the co-located vector. The
+       algorithm took the first two entries of a list of left, above,
+       co-located and zero, so a CTU with left and above candidates that
+       differ never searched the co-located vector.
+     - medium
+     - P1 is the first available of A0, A1, B0, B1 and B2, P2 the co-located
+       vector of the centre block when the field is used, each with a stated
+       stand-in (Algorithm specification, section Refinement).
+     - ``make -C dv/unit/motion test``: case ``colocated_only``, whose true
+       vector lies only near the co-located vector, fails on the old
+       selection. Every top-level case compares the records.
+   * - 24
+     - Under the rule of row 23 the second picture of a geometry uses the
+       field of the first, which searched nothing and holds zero vectors.
+       In the bottom CTU row of ``truth_testsrc`` the left candidate and the
+       coarse best match past the picture edge, the above candidate is no
+       longer searched, and the share of textured blocks at the true
+       displacement fell to 92.9%.
+     - high
+     - The co-located field is used only after a picture that searched a
+       reference (Interface specification, section Descriptor). The share
+       is back at 98.10%.
+     - ``make -C dv perf``: ``truth_testsrc`` at the 98% limit. The model's
+       own test of the rule.
+   * - 25
+     - Epochs were 8 bits. An epoch that was neither staged nor active came
+       back after 255 further commits, and a descriptor written before them
+       ran under a configuration it was never submitted for.
+     - medium
+     - 16-bit epochs in the descriptor, the record and the registers, and a
+       limit of 65,534 commits that software keeps (Interface specification,
+       section Configuration and epochs).
+     - ``stale_epoch``: a descriptor behind 256 commits retires with
+       EPOCH_ERROR, where the 8-bit rule would have matched. The register
+       unit testbench's 256-commit and 16-bit wrap tests.
+   * - 26
+     - A second COMMIT during the context's post-commit table copy was held
+       until the copy ended, and the one-at-a-time register port held every
+       other context's accesses behind it for 52 cycles or more.
+     - medium
+     - The COMMIT is rejected with the commit-rejected status, and
+       CTX_STATUS bit 11 shows the copy.
+     - ``commit_back_to_back`` (timing case): another context's register
+       read behind two back-to-back commits takes the idle port's time
+       plus at most 2 cycles. The register unit testbench's copy tests.
+   * - 27
+     - The outcome of a write error on a CTU in the middle of a picture was
+       not defined, and the RTL counted every later CTU whose own writes
+       succeeded, so the CTUs done depended on how many CTUs had started.
+     - medium
+     - No CTU from the first failed one on is done. The completion, the
+       notify beats, CNT_CTUS and CNT_WR_BEATS are defined (Interface
+       specification, section Errors and abort), and the record writer
+       fails every later CTU of the picture.
+     - ``write_error_middle``, ``write_error_last`` with the counters
+       check, random seeds 22 (large) and 26 (small), and the record
+       writer unit testbench's middle-CTU case, which fails on the old RTL.
+   * - 28
+     - The testbench's memory answered writes after 0 to 12 cycles, while
+       the requirements give 200 cycles of memory latency.
+     - medium
+     - Write responses take the read latency, with random gaps, in every
+       random, directed and measurement run.
+     - ``make -C dv perf`` and ``make test`` measurement cases, record
+       writer and AXI manager unit testbenches at 200 cycles.
+   * - 29
+     - ``fme_submit`` read the epoch from EPOCH and its valid bits from
+       CTX_STATUS. A binding between the two reads made a correct picture
+       retire with EPOCH_ERROR.
+     - high
+     - SUBMIT_EPOCH gives the epoch to submit and its valid bit in one read.
+     - Every top-level case submits through SUBMIT_EPOCH and checks it
+       against its own epoch sequence. The register unit testbench.
+   * - 30
+     - The reuse limit counted 65,535 commits, but the skip of the active
+       epoch can bring a value back after 65,535, and the limit counted to
+       the descriptor's read rather than to its dispatch.
+     - low
+     - 65,534 commits, counted to the completion.
+     - No test, because only the rule changed.
+   * - 31
+     - A table write to a row the copy had not reached waited while its
+       context was checked for dispatch, and the port held another
+       context's access behind it for 1 to 2 cycles.
+     - medium
+     - The context with a row save pending skips the dispatch check in
+       that cycle, so the write goes ahead at once.
+     - Register unit testbench, row save against a dispatch check, which
+       fails on the old RTL.
+   * - 32
+     - The specification did not say in which cycles the copy rejects a
+       COMMIT, nor that only a valid epoch can match.
+     - low
+     - Both are stated, and bit 11 reads 1 exactly in the copy's cycles.
+     - The context proofs check bit 11 and SUBMIT_EPOCH.
+   * - 33
+     - A write error together with a read error, an abort or a failed
+       dependency in one picture had two outcomes in the specification.
+     - medium
+     - The first event sets the status, the CTUs done end at the first
+       failed write, and tests accept either status where timing decides.
+     - No test reaches both errors in one picture.
+   * - 34
+     - With two references, picture N + 2 searches the decimated plane of
+       picture N, and dispatch compared only with N + 1, so after a write
+       error in N it read undefined tiles and posted OK.
+     - medium
+     - Dispatch also keeps the output and failure of the picture before the
+       predecessor, and such a picture ends with DEPENDENCY.
+     - Register unit testbench, dependency two pictures back.
+       ``doorbell_in_abort`` failed on the first version of this fix,
+       which also took the failure of a later picture in the same slot.
+   * - 35
+     - A picture that ends with DEPENDENCY had no stated CTUs done or exact
+       records.
+     - medium
+     - It reports its CTUs done as any picture does, and none of its
+       records is guaranteed exact.
+     - The testbench does not compare its records.
+   * - 36
+     - The ports section gave a notify beat to every CTU whose own writes
+       succeeded, and CNT_CTUS was called CTU records written.
+     - low
+     - Both now speak of CTUs done.
+     - No test, because only the wording changed.
+
+Row 16's fault cannot occur since row 26, because a second COMMIT during a
+copy is rejected.

@@ -28,7 +28,7 @@ picture completes with status OK                 quick_testsrc, every case   ``c
 abort of queued and running pictures (ABORTED)   abort_queued, regs          ``cov_status_aborted``,
                                                                              ``cov_abort_done``
 epoch matching neither bank (EPOCH_ERROR)        retune_queued, regs         ``cov_status_epoch_error``
-descriptor of a commit followed by 256 more      regs                        none
+descriptor of a commit followed by 256 more      stale_epoch, regs           none
 16-bit epoch wrap and skip of the active epoch   regs (``+epoch_wrap``)      none
 malformed descriptor (DESC_ERROR)                malformed_skip, regs        ``cov_status_desc_error``
 descriptor read error (DESC_READ)                descriptor_read_error,      ``cov_status_desc_read``,
@@ -41,10 +41,17 @@ decimated window read error                      window_read_errors,         ``c
                                                  window (mixed_errors)
 co-located field read error                      window_read_errors,         ``cov_read_error_colmv``
                                                  window (mixed_errors)
-write error (WRITE_ERROR)                        write_error_last,           ``cov_status_write_error``,
+write error (WRITE_ERROR) on the last CTU        write_error_last,           ``cov_status_write_error``,
                                                  datapath (record writer),   ``cov_write_error``
                                                  regs
+write error on a middle CTU's motion field       write_error_middle,         ``cov_write_error``
+entry, decimated tile or record                  datapath (record writer),
+                                                 large-random-22,
+                                                 small-random-26
 predecessor failed (DEPENDENCY)                  read_error_dependent, regs  ``cov_status_dependency``
+failed output two pictures back (DEPENDENCY)     regs                        none
+co-located field after a picture that searched   quick_testsrc, every case   none
+no reference                                     with a second picture
 error completion raises IRQ_STATUS bit 1         read_error_dependent, regs  ``cov_cpl_error_posted``
 interrupt, large build                           ``make coverage``,          ``cov_irq_raised``
                                                  quick_testsrc with +irq
@@ -80,7 +87,10 @@ table write in the cycle of a dispatch read      commit_at_dispatch          ``c
 partial register write strobes                   same_cycle_registers, regs  ``cov_partial_strobe``
 table reads and writes during a copy             regs                        none
 binding and a rejected COMMIT during a copy      regs                        none
-other context's access behind a rejected COMMIT  regs                        none
+other context's access behind a rejected COMMIT  commit_back_to_back, regs   none
+register write that saves a row at a dispatch    regs                        none
+check
+SUBMIT_EPOCH after every commit                  every case, regs            none
 CNT_CLEAR or W1C against a delayed event         regs                        none
 ===============================================  ==========================  ====================================
 
@@ -96,10 +106,15 @@ or field read error can land after the last CTU of its picture has started, so
 window_read_errors holds the CTUs done to at most the picture's count. The
 memory model returns the stored data beside an error response, and the data of
 a failed read is used as it arrives, so those records are still compared with
-the model. write_error_last fails every write of the last CTU, so exactly the
-CTUs before it must be done. It leaves out the counters check, because the
-specification does not say whether CNT_CTUS and CNT_WR_BEATS take a CTU whose
-writes failed. In register_port a read whose handshake comes after the write's
+the model. After a write error the testbench requires the CTUs done to equal
+the earliest CTU whose write got an error response in the memory model, fails
+a notify beat of any CTU that is not done, and compares only the CTUs done.
+Its counters check compares CNT_CTUS with the CTUs done of the completions
+and CNT_WR_BEATS with its own count of W handshakes, because the writes of
+CTUs that finish after the error depend on timing. write_error_last,
+write_error_middle and the random cases with a write error run it. The
+records of a picture that ends with DEPENDENCY are not compared. In
+register_port a read whose handshake comes after the write's
 may return either value, because a context register changes only when the job
 unit applies the write.
 
