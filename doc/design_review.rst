@@ -455,8 +455,9 @@ A code review of the design as it stood after closure found the faults of
 rows 23 to 28 against the requirements. The specification changes that fix
 them were then reviewed like the plan, from the requirements and the
 specification alone, which gave rows 29 to 36. The RTL, the testbench and
-the model follow the fixes, and every row names the test that fails on the
-old behaviour, or says that none does.
+the model follow the fixes, and every row names the test that covers it, or
+says that none does. Where a row says that a test fails on the old
+behaviour, that run was made.
 
 .. list-table::
    :header-rows: 1
