@@ -758,8 +758,9 @@ def injected_outcome(op, ref_use, colmv_use, count):
         if read not in WINDOW_READS:
             raise ValueError(f"unknown read fault {read}")
         made = colmv_use if read == "colmv" else ref_use[int(read[3])]
-        if made:
-            return "READ_ERROR", -(count + 1)
+        if not made:
+            raise ValueError(f"read fault on {read}, which the picture does not read")
+        return "READ_ERROR", -(count + 1)
     faults = op.get("write_faults")
     if faults:
         for ctu, region in faults:
