@@ -103,21 +103,23 @@ fails on its cycle watchdog.
 
 ## Measured results
 
-Every figure is at 200-cycle read latency with random backpressure on every
-channel and a stalling notify port, unless the row says otherwise.
+Every figure is at 200-cycle read and write-response latency with random
+backpressure on every channel and a stalling notify port, unless the row says
+otherwise.
 
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
-| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 2,025 | 7,647 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,100 | 9,081 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,430 | 4,481 | at most 2,500 / 10,000 | `make -C dv perf` |
-| sustained cycles per CTU, 512x320 pan | 1,989 | 6,835 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,756 | 9,300 | stated, not held | `make test` |
+| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,968 | 7,571 | at most 2,500 / 10,000 | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,269 | 9,095 | | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,403 | 4,411 | at most 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, 512x320 pan | 1,925 | 6,570 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,763 | 9,303 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,405 | 9,053 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,970 and 1,091 | 25,139 and 1,106 | | `make -C dv perf` |
+| bytes read and written per CTU, full width | 25,972 and 1,091 | 25,121 and 1,108 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
 | staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
+| register read of another context behind two back-to-back commits, idle port / worst | 5 / 6 cycles | 5 / 6 cycles | no wait for the table copy | `make -C dv timing` |
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
@@ -130,11 +132,11 @@ channel and a stalling notify port, unless the row says otherwise.
 | `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 1,559 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
-`make -C dv perf` run on the present RTL, with the rings' read holds. Of the
-figures above, the read holds moved only the small build's worst notify
-interval, by one cycle, and the motion unit testbench gives
-the same cycles for every CTU with and without them. The reconfiguration rows
-come from `make -C dv timing` on the same RTL.
+`make -C dv perf` run, the first with write responses at the read latency.
+Against the run before, with write responses after 0 to 12 cycles and the
+former refinement predictors, the narrowest picture's figures grew by less
+than 0.3% and every other sustained figure fell by 1.0% to 3.9%. The
+reconfiguration and register-access rows come from `make -C dv timing`.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -331,18 +333,19 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   clip comes from a flat area. The other two
   lie in the bottom CTU row, where the left CTU's 64x64 vector, the anchor, is
   one pattern period off because most of that CTU matches past the picture
-  edge.
+  edge. With the predictors that the requirements name, the second picture
+  of a geometry took the zero field of the first as its co-located vectors,
+  and the share fell to 92.9%. The field of a picture that searched nothing
+  is therefore not used (Design review, row 24), which brings the share back
+  to the same 1,346 blocks.
 - The 64-sample-wide picture takes 2,756 cycles per CTU at the large build,
   because the refinement waits for window regions at every row start. The
   figure is stated, not held to the full-width target.
-- Write responses of the memory model arrive after 0 to 12 cycles; the
-  200-cycle latency applies to reads.
-- Random cases put write errors only on the last CTU of a picture and skip the
-  counters check after them, because the specification does not say which
-  CTUs count as done when a record write fails and later CTUs finish. The
-  directed case `write_error_last` fails the last CTU too, and it skips the
-  counters check because the specification does not say whether CNT_CTUS and
-  CNT_WR_BEATS take a CTU whose writes failed.
+- Random cases draw a write error rarely (9 of the 120 cases of seeds 1 to 60
+  at the two builds, none of seeds 1 to 4), so `make test` adds seed 22 at the large
+  build and 26 at the small build, which draw one. No case reaches a write
+  error together with a read error, an abort or a failed dependency in one
+  picture.
 - Two runs reach their cover points by timing that suits the present design.
   `register_port` skews its register read and write by at most one cycle,
   which met in two of six trials, and the stall runs hold every notify beat
@@ -358,16 +361,18 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   With the added lemmas its induction step is undecided, and pdr without them
   does not converge (doc/formal.rst). The best result is a bounded check to 40
   cycles, which reaches only the first CTU's acknowledgement, and the
-  simulation twin checks every CTU. The record writer is proved at small sizes,
+  simulation twin checks every CTU. The rule that fails every CTU after a
+  picture's first failed write sits in that proof, so only the twin and the
+  record writer's unit testbench check it. The job unit's rules for the
+  co-located field and for a failed output two pictures back are checked in
+  simulation only. The record writer is proved at small sizes,
   the job unit with one context, and completion-entry order and the QP table
   row given at dispatch are checked in simulation only. The AXI manager's read
   proof bounds the bursts on the bus but not the requests held in its client
   buffers. Proofs start from reset only.
-- Epochs are 8 bits. A commit skips the active epoch, so the staged epoch
-  never takes the active one's value, but an epoch that is neither staged nor
-  active comes back after 255 or more further commits. A descriptor written
-  with it before those commits then matches the later configuration instead of
-  retiring with EPOCH_ERROR. Found by reasoning, not tested.
+- The register unit testbench's 16-bit epoch wrap test (65,536 commits,
+  about 4 million cycles) runs only with the first seed of each build in the
+  event simulator, not in the compiled run that `make coverage` uses.
 - The decimated ring's read hold bounds a tile's wait at 16 x 273 cycles,
   a long wait for a reader that keeps its banks busy, because its limit must
   exceed the coarse search's runs of up to 270 reads. The bound and the hold
@@ -389,15 +394,10 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   wrappers' unit testbench reaches it. Rows 11 and 13 left the table when
   their lines went with the motion search's result register, and rows 34
   and 35 were drawn by the script in their place.
-- The review of the closure changes (Design review, section Closure changes,
-  rows 16 to 19) was checked with directed register unit tests. Only the fault
-  of row 17 was in the RTL, and it is fixed, so the table copy now holds back
-  COMMIT alone. A second COMMIT within a context's post-commit copy still
-  waits for the copy (52 cycles plus the pauses for that context's
-  dispatches) and holds the register port, and every context's register
-  accesses, until then. The reconfiguration-cost limits apply to a retune with
-  one commit. Row 17's host sequence has no top-level timing case. The
-  register unit testbench measures the port instead.
+- A COMMIT during its context's post-commit table copy (52 cycles and more)
+  is rejected, so firmware that retunes twice in quick succession polls
+  CTX_STATUS bit 11 before the second commit. The reconfiguration-cost
+  limits apply to a retune with one commit.
 - A W1C of IRQ_STATUS bit 1 in the cycle an error completion is posted lowers
   the bit and `irq` for one cycle before the event sets it again, because the
   error pulse reaches the register file one cycle after the post. The
