@@ -262,9 +262,11 @@ LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 # the channel between its two macros where the power straps run. Its macros therefore
 # take a 5 um halo, in a core sized for 38%.
 PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 MACRO_PLACE_HALO="5 5"
-# The window cache is left out of PNR_BLOCKS. Its clock tree is about 1.2 ns long at
-# the slow corner across a 1.4 mm die. It takes the common config, since its ports are
-# timed against a neighbour clock as late as that tree.
+# The window cache is left out of PNR_BLOCKS. Its clock tree is 1.0 to 1.4 ns long at
+# the slow corner across a 1.4 mm die, and it takes the common config. With its ports
+# timed against a neighbour clock as late as that tree, hold met at both corners, but
+# the walker's address paths and input paths from the motion search's requests and
+# the full-resolution read ready missed setup by up to 347.5 ps at WC.
 PNR_FLOW_fme_window ?=
 # The source fetch is left out of PNR_BLOCKS. These are the settings of its second
 # attempt, a wider halo across the pins of its 48 register-file macros and a larger
