@@ -293,14 +293,10 @@ PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILI
 # The refinement drives the reference and source tiles of all four engines, 29,670
 # pins, and loads its patch and source banks straight from its row ports, so it takes
 # the coarse search's pin layers. Its second hold repair (HOLD_BUFFER_PERCENT) dates
-# from the budget that timed ports against an unbuffered clock, and it has not been laid
-# out since the ports follow the tree.
+# from the budget that timed ports against an unbuffered clock. Under the budget that
+# follows the tree it missed hold at BC by 18.4 ps at its first attempt.
 PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
                               HOLD_BUFFER_PERCENT=60
-# The refinement's window request indexes its three-entry predictor arrays with the load
-# step's predictor field, which the sequencer never sets to 3 but a register state of the
-# proof can. The reference gives x there, which the proof lets stand for any value.
-PNR_EQ_X_fme_motion_refine ?= dont_care
 PNR_BLOCK      ?=
 pnr_work        = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_results     = $(pnr_work)/results/asap7/$(PNR_BLOCK)/base

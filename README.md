@@ -72,8 +72,8 @@ include/fme_regs.h.
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | the synthesis tool's lint of both builds, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, the top-level testbench at both builds (directed, measurement, same-cycle and four random cases a build), all against the reference model, steps run side by side |
+| `make elab` | the synthesis tool's lint of both builds, refusing latches, loops, undriven and multiply driven nets, and failing on any warning not waived with its reason in tools/ (none is) |
+| `make test` | unit testbenches, the top-level testbench at both builds (directed, measurement, same-cycle, four random cases a build and one more that draws a write error), all against the reference model, steps run side by side |
 | `make formal` | the formal proofs in formal/ (doc/formal.rst) |
 | `make coverage` | line, branch and cover-point coverage (doc/coverage.rst, doc/test_plan.rst) |
 | `make mutants` | the 30 drawn mutants, deliberate test bugs, each on a copy of the tree |
@@ -123,13 +123,13 @@ otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,017,403 cells, 1,017,234 um2, 227,477 flops | 689,379 cells, 477,282 um2, 159,096 flops | | `make synth` |
+| cells, area, flops | 1,021,728 cells, 1,017,440 um2, 228,156 flops | 690,012 cells, 477,613 um2, 159,470 flops | | `make synth` |
 | RAM macros, macro bits | 463 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,775,360 bits | 1,131 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,044,416 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +34.2 ps | +109.7 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +525.0 ps (analysis unit) | +551.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +32.3 ps | +53.8 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +583.2 ps (analysis unit) | +557.4 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, with a synthesis and a layout running beside it | 474 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 1,559 s | | at most 30 minutes | `.ci/run` |
+| `make test` time on 8 cores, with two layouts and a `make -C dv perf` run beside it | 871 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 2,247 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run, the first with write responses at the read latency.
@@ -146,111 +146,85 @@ the true-displacement share in the algorithm specification (section True
 displacement).
 
 Units laid out by `make pnr`, each alone with its own pins as ports, at the
-slow (WC) and fast (BC) corners of ASAP7:
+slow (WC) and fast (BC) corners of ASAP7. The layout SDC times every port
+against a virtual clock whose source latency is the middle of the unit's own
+clock tree at that corner, measured after the tree is built, because on one
+balanced chip tree the neighbouring unit's register is clocked about as late
+as this unit's. A skew of 30 ps between units is taken off hold and added to
+setup, and the maximum and minimum port delays are those of the earlier
+budget, which took the far register's clock 60 ps after the edge.
 
-| unit | cells | area | WC setup / hold slack | BC setup / hold slack | routed DRC violations | routed netlist equal to its RTL |
-| --- | --- | --- | --- | --- | --- | --- |
-| fme_regfile | 2,021 | 240 um2 | 1,503.5 / 41.9 ps | 2,007.5 / 38.2 ps | 0 | proved |
-| fme_axi_manager | 9,313 | 1,033 um2 | 2,101.7 / 53.7 ps | 2,289.1 / 38.5 ps | 0 | proved |
-| fme_record_writer | 16,641 | 1,996 um2 | 1,059.9 / 59.0 ps | 1,782.7 / 37.4 ps | 0 | proved |
-| fme_spatial | 15,363 | 1,894 um2 | 1,009.3 / 77.7 ps | 1,572.5 / 36.5 ps | 0 | proved |
-| fme_direction | 131,193 | 17,788 um2 | 517.2 / 77.3 ps | 1,343.6 / 29.3 ps | 0 | proved |
-| fme_decision | 38,629 | 5,160 um2 | 546.1 / 75.4 ps | 1,549.9 / 26.0 ps | 0 | proved |
-| fme_job, 4 contexts, up to 1920x1080 | 113,883 | 15,991 um2 | 1,158.3 / 78.1 ps | 1,530.6 / 33.7 ps | 0 | proved |
-| fme_motion_sad_engine, one of 4 | 72,217 | 7,844 um2 | 1,374.5 / 72.3 ps | 2,103.8 / 34.6 ps | 0 | proved |
-| fme_motion_coarse, 4 engines | 70,626 | 7,167 um2 | 635.5 / 99.6 ps | 1,766.2 / 35.0 ps | 0 | proved |
-| fme_motion_refine, 4 engines | 567,182 | 64,632 um2 | 514.6 / 92.5 ps | 1,622.4 / 30.3 ps | 0 | proved, an x of the reference taken as any value |
-| fme_motion_partition | 116,639 | 14,809 um2 | 841.8 / 95.8 ps | 1,512.2 / 27.0 ps | 0 | proved |
-| fme_motion_mv_line, up to 3840 wide | 12,274 | 2,373 um2 | 2,141.0 / 49.1 ps | 2,286.2 / 20.6 ps | 0 | proved |
+| unit | cells | hold buffers | area | WC setup / hold slack | BC setup / hold slack | routed DRC violations | routed netlist equal to its RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| fme_regfile | 2,210 | 353 | 257 um2 | 1,397.5 / 75.5 ps | 1,942.6 / 37.7 ps | 0 | proved |
+| fme_axi_manager | 10,206 | 3,115 | 1,091 um2 | 2,017.4 / 73.7 ps | 2,234.6 / 22.7 ps | 0 | proved |
+| fme_record_writer | 17,868 | 5,459 | 2,072 um2 | 908.1 / 77.9 ps | 1,682.5 / 23.9 ps | 0 | proved |
+| fme_spatial | 15,784 | 3,173 | 1,922 um2 | 885.1 / 98.5 ps | 1,630.7 / 35.5 ps | 0 | proved |
+| fme_direction | 136,518 | 37,974 | 18,354 um2 | 522.9 / 73.3 ps | 1,390.3 / 27.7 ps | 0 | proved |
+| fme_decision | 38,754 | 7,616 | 5,141 um2 | 755.7 / 100.8 ps | 1,655.5 / 26.1 ps | 0 | proved |
+| fme_job, 4 contexts, up to 1920x1080 | 129,425 | 38,004 | 17,476 um2 | 1,196.6 / 91.4 ps | 1,884.8 / 33.8 ps | 0 | proved |
+| fme_motion_sad_engine, one of 4 | 53,236 | 10,569 | 6,169 um2 | 1,376.5 / 100.9 ps | 2,118.5 / 35.7 ps | 0 | proved |
+| fme_motion_coarse, 4 engines | 63,237 | 19,314 | 6,786 um2 | 673.1 / 26.9 ps | 1,848.3 / 0.7 ps | 0 | proved |
+| fme_motion_refine, 4 engines | 570,381 | 174,282 | 66,907 um2 | 639.0 / 31.1 ps | 1,686.0 / -18.4 ps | 0 | proved, run by hand |
+| fme_motion_partition | 129,230 | 39,483 | 15,937 um2 | 782.9 / 63.6 ps | 1,511.7 / 12.6 ps | 0 | proved |
+| fme_motion_mv_line, up to 3840 wide | 12,216 | 3,733 | 2,340 um2 | 2,082.2 / 45.6 ps | 2,219.2 / 18.2 ps | 0 | proved |
+| fme_window, whole | 532,415 | 160,505 | 899,022 um2 | -347.5 / 53.1 ps | 1,147.8 / 18.4 ps | 0 | proved, run by hand |
 
-Every net of these units is routed. The direction analyzer holds 14 macros
-(fakeregfile_32x46), the decision unit 2 (fakeregfile_128x64) and the job unit
-4 (fakeram7_128x64). The direction analyzer's figures come from its own
-`make pnr` run (`PNR_BLOCKS=fme_direction`), the others from one run over the
-six units before it joined them. The direction analyzer is laid out whole
-(85,788 cells after synthesis, past the 40,000-cell limit), because it has no
-parameter that shrinks it and the flow took it at its first attempt.
+Every net of these units is routed, and every proof ran with no unknown value
+taken as any value. Hold buffers are the cells of the flow's hold repairs in
+the final netlist. The clock trees measure, from the earliest to the latest
+register at WC, 68 to 77 ps in the register file, 83 to 100 ps in the AXI
+manager, 121 to 137 ps in the record writer, 93 to 118 ps in the spatial
+analyzer, 196 to 280 ps in the direction analyzer, 138 to 166 ps in the
+decision unit, 208 to 246 ps in the job unit, 166 to 189 ps in the SAD
+engine, 179 to 204 ps in the coarse search, 177 to 257 ps in the partition
+unit, 86 to 138 ps in the vector line buffer, and 988 to 1,354 ps in the
+window cache.
 
-The decision unit registers its temporal inputs right at its ports, and its
-clock tree is longer at the slow corner than the 100 ps minimum input delay
-allows for, so those registers miss hold until they are padded. Its layout
-therefore runs a second hold repair after the clock tree, with a budget of up
-to 60% of the instance count in buffers (the flow stops at 20%), in a core
-sized for 38% utilization. Its synthesized netlist holds 24,488 cells, and
-the repairs add about 7,000 hold buffers. The layout SDC takes the far
-register's clock to arrive 60 ps after the edge, from trees of 60 to 100 ps,
-which this unit's own tree exceeds, so the padding is on the safe side.
+The new budget took the SAD engine's hold buffers from 29,416 to 10,569 and
+the coarse search's from 26,531 to 19,314, and both now take the common
+config in place of the second hold repair. The partition unit (27,342 before),
+the direction analyzer (31,512) and the spatial analyzer (2,678) took more,
+on register and macro endpoints rather than ports, and the reason was not
+isolated. One constraint mode cannot hold a latency for each corner, so
+during the flow setup takes the WC tree and hold the BC tree, and hold at WC
+is padded by the difference of the two, about 50 to 100 ps in small units.
+Outputs, which the earlier budget left free, now have a hold check as well.
 
-The job unit is laid out at the small build's sizes (`PNR_PARAMS_fme_job`: 4
-contexts, pictures up to 1920x1080), because with the large build's 8 contexts
-it is far past the 40,000-cell limit. Its contexts are copies of one module
-beside a shared fetch, dispatch, slot table and completion queue, so the
-reduced unit holds every kind of logic of the full one. At 78,964 cells after
-synthesis it is still past the limit, and the flow took it whole, with about
-25,000 hold buffers from the flow's own repair. Fewer contexts were not tried.
+Units that need settings of their own (`PNR_FLOW_<unit>` in the Makefile):
+the decision unit takes a core sized for 38% utilization and a 5 um macro
+halo, because the router left spacing faults on M4 in the channel between its
+two macros. The coarse search and the refinement place their pins on M6 and
+M7 as well as M4 and M5, in cores sized for 22% and 40%, because their pins
+need about twice the perimeter of a core at the common utilization, and the
+refinement keeps the second hold repair. The job unit is laid out at the
+small build's sizes (`PNR_PARAMS_fme_job`), because with 8 contexts it is far
+past the 40,000-cell limit. Its contexts are copies of one module beside a
+shared fetch, dispatch, slot table and completion queue, so the reduced unit
+holds every kind of logic of the full one. The direction analyzer is laid out
+whole, because it has no parameter that shrinks it.
 
 The motion search is laid out unit by unit at the large build's parameters,
-because whole it holds 521,730 cells after synthesis (`make synth-unit
-TOP=fme_motion`, with the files of rtl/motion, rtl/common and the package). A
-smaller build does not serve. With one engine and pictures up to 1920x1080 it
-still holds 247,711 cells (the same target with those parameters), and one
-engine builds a different coarse pick and a narrower refinement patch than
-four, so it lacks logic of the large build. The SAD engine stands for its four
-identical copies. The refinement contains the partition unit, which was laid
-out alone first and stays in `PNR_BLOCKS`. The motion search's own logic (the
-CTU sequencer, the token and tile registers, predictor selection, the result
-handoff and the select of engine inputs between the coarse search and the
-refinement) is not laid out. It comes to about 22,600 cells, the whole unit's
-count less those of its units synthesized alone, with the engine counted four
-times. The vector line buffer holds 13 macros (fakeram7_64x25), and the
-partition unit and the refinement 4 each (fakeregfile_64x64). Each of these
-units has its own `make pnr` run, but the vector line buffer and the partition
-unit share one. The hold buffers below are those of the flow's repair and of
-the second repair together, and they and the clock trees come from the runs
-made before the read holds of the window's rings, which changed the coarse
-search and the refinement.
+because whole it holds about 520,000 cells after synthesis, and with one
+engine it builds a different coarse pick and refinement patch. The SAD
+engine stands for its four copies. The refinement contains the partition
+unit, which is also laid out alone. The motion search's own sequencer, token
+and tile registers, predictor selection, result handoff and engine input
+select (about 22,600 cells) are not laid out.
 
-| unit | cells after synthesis | pins | hold buffers | clock tree at WC |
-| --- | --- | --- | --- | --- |
-| fme_motion_sad_engine | 35,258 | 5,219 | 28,499 | 206 to 210 ps |
-| fme_motion_coarse | 31,887 | 15,985 | 19,776 | 216 to 220 ps |
-| fme_motion_refine | 320,466 | 29,671 | 162,215 | 424 to 441 ps |
-| fme_motion_partition | 74,016 | 7,765 | 17,860 | 208 to 271 ps |
-| fme_motion_mv_line | 5,754 | 1,551 | 1,704 | 147 to 161 ps |
-
-The SAD engine registers its 5,120 sample inputs right at its ports. With the
-common config it missed hold by 45.1 ps at WC, after the flow's hold repair
-stopped at its limit of 8,525 buffers, so it passed at its second attempt with
-the decision unit's settings. The coarse search's first attempt stopped at pin
-placement, because its pins need a die perimeter of 767 um and the common
-utilization gave 404 um. Its second attempt, which passed, places the pins on
-M6 and M7 as well as M4 and M5, in a core sized for 25% utilization, and takes
-the second hold repair for the tile register behind its input ports. Once the
-coarse search honoured the decimated read hold, the same settings left three
-router violations beside its pins (two end-of-line spacing faults on M5 and a
-short on M6, which stopped parasitic extraction), and a core sized for 22%
-passed at the next run. The
-refinement was laid out at its first attempt with the coarse search's pin
-layers and hold repair, in a core sized for 40% utilization. Its clock tree is
-long, and hold buffers make up more than a quarter of its cells. The
-vector line buffer and the partition unit passed with the common config at
-their first attempt.
-
-The refinement's equivalence check gives no answer within its 30 minutes
-unless an x of the reference may stand for any value
-(`PNR_EQ_X_fme_motion_refine`), with the window request's address bits as
-the points that differ. The request indexes the three-entry predictor arrays
-with the load step's predictor field. Once the last step of a job was loaded
-that field read 3 while the request was not valid, and the load sequencer now
-stays on the job's last step, but a register state of the proof can still
-hold 3, so the reference keeps its x. A fourth array entry or a clamped index
-would close this and was not tried. The refinement's figures above come from
-`make pnr PNR_BLOCKS=fme_motion_refine` on the present RTL, whose proof gave
-no answer without the setting and passed with it, run by hand on the same
-routed netlist.
+The window cache, laid out whole at its first attempt under this budget,
+meets hold at both corners but misses setup at WC by up to 347.5 ps on 40
+endpoints. The worst are the walker's address paths (`walk_row_addr_q` to
+`walk_req_q`, -347.5 ps, and `walk_step_q` to `walk_step_addr_q`, down to
+-250.2 ps), about 2 ns of repeater chains across its 1.4 mm die, and input
+paths through logic from `me_win_dec_req` (-190.0 ps), `me_win_full_req`
+(-127.0 ps) and `win_rd_full_req_ready` (-116.9 ps), which carry up to
+1.1 ns of hold cells at WC. Its routed netlist, with its 366 macros compared
+at their pins, was proved equal to its RTL by the check that `make pnr` runs
+after a pass, run by hand once the layout check had failed.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-(1,017,403 cells and its 463 RAM macros) in the event simulator from unknown
+of the present RTL (1,021,728 cells and its 463 RAM macros) in the event simulator from unknown
 register values: every record matched the model, and every control output was
 known from reset on.
 
@@ -258,55 +232,38 @@ known from reset on.
 
 Each line is a missing step, an unmet target or a weakness, with its reason.
 
-- Twelve units are laid out and pass (`make pnr`: register file, AXI manager,
-  record writer, spatial analyzer, direction analyzer, decision unit, the job
-  unit at reduced size, and five units of the motion search). The source
-  fetch (48 fakeregfile_128x64 macros) missed twice: its first attempt left
-  nets unrouted, and its second (wider macro halo, core at
-  30% utilization) stood at 4,881 router DRC violations, nearly all within
-  1 um of the macros' pins, when it was stopped after 14 iterations. The
-  temporal classifier missed twice as it was before the result handoff (22,246
-  pins: nets unrouted, then 571 DRC violations) and twice since (5,593 pins,
-  30,092 cells: 647 violations with the low-utilization settings of those
-  attempts, then 374 with the common config, each with shorts that stopped
-  parasitic extraction). The window cache (116,575 cells after synthesis,
-  366 macros) missed twice, laid out whole (`make pnr PNR_BLOCKS=fme_window`)
-  with every net routed and no DRC violation each time. Its clock tree is
-  about 1.2 ns long at WC across its 1.4 mm die, far longer than the 60 ps
-  that the layout SDC's 100 ps minimum input delay allows the far register,
-  so every register behind an input port misses hold by up to 1.15 ns before
-  repair. The first attempt, with the flow's own hold repair (14,688
-  buffers), missed hold by 903.6 ps at WC and 527.5 ps at BC and setup by
-  43.3 ps at WC. The second (`PNR_FLOW_fme_window`: the library's hold
-  buffers freed and the larger hold repair after the tree) met hold at both
-  corners (89.7 ps at WC, 20.6 ps at BC, 453,463 cells), but 11 input paths
-  that pass through logic before their registers (from `job_win_pic_valid`,
-  `win_rd_dec_req_ready` and `me_win_full_req`) missed setup by up to
-  79.3 ps at WC. The worst of them carries about 3.5 ns of hold cells at WC,
-  because the padding that hold needs at BC takes about twice as long at WC.
-  The second attempt's routed netlist, with its 366 macros compared at their
-  pins, was proved equal to its RTL by the check that `make pnr` runs after a
-  pass, run by hand once the layout check had failed. Both attempts were
-  made on the window cache as it was before the read holds of its two rings,
-  which add a counter and a hold flop to each ring and ready outputs toward
-  the motion search, and it has not been laid out since.
-  The motion search (about 520,000 cells) is laid out unit by unit at the
-  large build's parameters, and its SAD engine, coarse search, refinement,
-  partition unit and vector line buffer pass, the refinement's proof with an
-  x of the reference taken as any value. Its own sequencer, result
-  handoff and engine input select (about 22,600 cells) are not laid out, and
-  its units are not laid out together. So the full design has no layout and
-  no routed-netlist equivalence proof.
-- Synthesis timing is an estimate before layout, with margins of 34 ps
-  (large) and 110 ps (small), both in the partition unit's win comparison.
-  The estimate moves by tens of picoseconds with changes elsewhere in the
-  design: over the last three small changes, none of which touched the
-  partition unit or the direction analyzer, the large build's margin went
-  from 102 ps to 76, 42 and 34 ps, with the worst path moving between the
-  motion search and the direction analyzer. The worst path
-  of each unit is also timed on the synthesized netlist once the buffer trees
-  that synthesis leaves to layout are built, but without wires or a clock
-  tree, so its margins (525 ps and 551 ps) are far wider than the estimate's.
+- Layout (`make pnr`) under the port budget that follows each unit's own
+  clock tree: eleven units pass, the refinement and the window cache miss,
+  and the source fetch and temporal classifier were not laid out again. The
+  refinement's first attempt, with the second hold repair it kept from the
+  earlier budget, missed hold at BC by 18.4 ps, and its routed netlist was
+  proved equal to its RTL by hand. The window cache's
+  first attempt missed setup at WC by 347.5 ps on the walker's address paths
+  and on input paths through logic from the motion search. Registering
+  `me_win_dec_req`, `me_win_full_req` and `win_rd_full_req_ready` at its
+  ports and splitting the walker's address computation over two stages would
+  be the second attempt, with the motion search's cycle budget checked again,
+  and was not made. The source fetch (48 fakeregfile_128x64 macros) missed
+  twice under the earlier budget: its first attempt left nets unrouted, and
+  its second (wider macro halo, core at 30% utilization) stood at 4,881
+  router DRC violations, nearly all within 1 um of the macros' pins. The
+  temporal classifier missed four times under the earlier budget, the last
+  two (5,593 pins, 30,092 cells) at 647 and 374 router violations with
+  shorts that stopped parasitic extraction. The motion search's own
+  sequencer and handoff logic is not laid out, and its units are not laid
+  out together. So the full design has no layout and no routed-netlist
+  equivalence proof. The hold padding at WC is larger than the chip needs,
+  because the flow's one constraint mode times hold against the BC tree.
+- Synthesis timing is an estimate before layout, with margins of 32 ps
+  (large, from the job unit's register request to its completion queue) and
+  54 ps (small, from the coarse search's range to the decimated reader). The
+  estimate moves by tens of picoseconds with changes elsewhere in the design,
+  and its worst path moves between units: before the latest changes it
+  lay in the partition unit's win comparison, at 34 ps and 110 ps. The
+  worst path of each unit is also timed on the synthesized netlist once the
+  buffer trees that synthesis leaves to layout are built, but without wires
+  or a clock tree, so its margins (583 ps and 557 ps) are far wider than the
+  estimate's.
   `make synth` fails on a negative slack in either. The netlist as written,
   whose heavy nets have no buffers, misses by up to 16 ns and is not what
   layout times.
@@ -408,6 +365,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
+- `.ci/run` took 2,247 s, past the half hour it aims at, on a machine that
+  ran two layouts and a `make -C dv perf` run beside it (load average about
+  12 on 8 cores). The proofs, which run one after another on one core beside
+  the other steps, were the longest part at 2,242 s. No run without that load
+  was made on the present RTL.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
 - The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
