@@ -292,9 +292,10 @@ PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
 PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=22
 # The refinement drives the reference and source tiles of all four engines, 29,670
 # pins, and loads its patch and source banks straight from its row ports, so it takes
-# the coarse search's pin layers. Its second hold repair (HOLD_BUFFER_PERCENT) dates
-# from the budget that timed ports against an unbuffered clock. Under the budget that
-# follows the tree it missed hold at BC by 18.4 ps at its first attempt.
+# the coarse search's pin layers. Its first attempt under the budget that follows the
+# tree left out the second hold repair (HOLD_BUFFER_PERCENT), as the SAD engine and coarse
+# search now do, and missed hold at BC by 18.4 ps once the flow's repair reached its
+# buffer limit, so the second repair stays for its next attempt.
 PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
                               HOLD_BUFFER_PERCENT=60
 PNR_BLOCK      ?=

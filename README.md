@@ -196,8 +196,7 @@ the decision unit takes a core sized for 38% utilization and a 5 um macro
 halo, because the router left spacing faults on M4 in the channel between its
 two macros. The coarse search and the refinement place their pins on M6 and
 M7 as well as M4 and M5, in cores sized for 22% and 40%, because their pins
-need about twice the perimeter of a core at the common utilization, and the
-refinement keeps the second hold repair. The job unit is laid out at the
+need about twice the perimeter of a core at the common utilization. The job unit is laid out at the
 small build's sizes (`PNR_PARAMS_fme_job`), because with 8 contexts it is far
 past the 40,000-cell limit. Its contexts are copies of one module beside a
 shared fetch, dispatch, slot table and completion queue, so the reduced unit
@@ -235,9 +234,16 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
 - Layout (`make pnr`) under the port budget that follows each unit's own
   clock tree: eleven units pass, the refinement and the window cache miss,
   and the source fetch and temporal classifier were not laid out again. The
-  refinement's first attempt, with the second hold repair it kept from the
-  earlier budget, missed hold at BC by 18.4 ps, and its routed netlist was
-  proved equal to its RTL by hand. The window cache's
+  refinement's first attempt, without the second hold repair, missed hold at
+  BC by 18.4 ps inside its partition unit once the flow's repair reached its
+  buffer limit, and its routed netlist was proved equal to its RTL by hand.
+  The next attempt takes the second repair again (`PNR_FLOW_fme_motion_refine`).
+  Of its 174,282 hold buffers, 65,692 sit in chains that end at output ports,
+  because the port clock's early latency comes from the BC tree and its late
+  latency from the WC tree, so an output's hold check at BC captures on the
+  WC latency. The check of each corner after routing uses that corner's own
+  tree, so the figures are exact, but the repair pads outputs by about 150 to
+  190 ps more than needed in the refinement. The window cache's
   first attempt missed setup at WC by 347.5 ps on the walker's address paths
   and on input paths through logic from the motion search. Registering
   `me_win_dec_req`, `me_win_full_req` and `win_rd_full_req_ready` at its
