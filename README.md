@@ -78,7 +78,7 @@ include/fme_regs.h.
 | `make coverage` | line, branch and cover-point coverage (doc/coverage.rst, doc/test_plan.rst) |
 | `make mutants` | the 30 drawn mutants, deliberate test bugs, each on a copy of the tree |
 | `make -C dv perf` | the release measurements: full-width pictures, all contexts at once, true displacement clips |
-| `make -C dv timing` | the reconfiguration cost at both builds and the same-cycle cases |
+| `make -C dv timing` | the reconfiguration cost at both builds, the same-cycle cases and another context's register access behind back-to-back commits |
 | `make -C dv random SEEDS="1 2 ... 50"` | more random top-level cases |
 | `make synth` | synthesis of both builds at full size with the RAM macros, timed at the slow corner by the layout estimate, and each unit and macro kind timed on the netlist with its buffer trees built |
 | `make pnr` | place and route of each unit in `PNR_BLOCKS`, timed at both corners, with each routed netlist proved equal to its RTL |
@@ -132,7 +132,8 @@ otherwise.
 | `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 2,247 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
-`make -C dv perf` run, the first with write responses at the read latency.
+`make -C dv perf` run, the first with write responses at the read latency, and
+a second run on the present RTL gave the same figures.
 Against the run before, with write responses after 0 to 12 cycles and the
 former refinement predictors, the narrowest picture's figures grew by less
 than 0.3% and every other sustained figure fell by 1.0% to 3.9%. The
