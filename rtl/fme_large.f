@@ -42,6 +42,7 @@ rtl/decision/fme_decision.sv
 rtl/decision/fme_decision_cost.sv
 rtl/decision/fme_decision_emit.sv
 rtl/decision/fme_decision_tree.sv
+rtl/decision/fme_mode_decision.sv
 rtl/decision/fme_temporal.sv
 rtl/writer/fme_record_writer.sv
 rtl/fme_top.sv

@@ -168,12 +168,6 @@ module fme_top
   motion_open_t                                           me_tc_open;
   logic                                                   me_tc_write_valid;
   result_write_t                                          me_tc_write;
-  logic                                                   tc_dec_result_valid;
-  logic                                                   tc_dec_result_ready;
-  classified_t                                            tc_dec_result;
-  logic                                                   dec_tc_rd_en;
-  result_addr_t                                           dec_tc_rd_word;
-  result_word_t                                           tc_dec_rd_data;
   logic                                                   ana_dec_result_valid;
   logic                                                   ana_dec_result_ready;
   analysis_t                                              ana_dec_result;
@@ -522,35 +516,16 @@ module fme_top
       .me_tc_write          (me_tc_write)
   );
 
-  // temporal classifier
-  fme_temporal u_temporal (
-      .clk                (clk),
-      .rst_n              (core_rst_n),
-      .job_slot_cfg       (job_slot_cfg),
-      .me_tc_open_valid   (me_tc_open_valid),
-      .tc_me_open_ready   (tc_me_open_ready),
-      .me_tc_open         (me_tc_open),
-      .me_tc_write_valid  (me_tc_write_valid),
-      .me_tc_write        (me_tc_write),
-      .tc_dec_result_valid(tc_dec_result_valid),
-      .tc_dec_result_ready(tc_dec_result_ready),
-      .tc_dec_result      (tc_dec_result),
-      .dec_tc_rd_en       (dec_tc_rd_en),
-      .dec_tc_rd_word     (dec_tc_rd_word),
-      .tc_dec_rd_data     (tc_dec_rd_data)
-  );
-
-  // decision
-  fme_decision u_decision (
+  // temporal classifier and decision
+  fme_mode_decision u_mode_decision (
       .clk                 (clk),
       .rst_n               (core_rst_n),
       .job_slot_cfg        (job_slot_cfg),
-      .tc_dec_result_valid (tc_dec_result_valid),
-      .tc_dec_result_ready (tc_dec_result_ready),
-      .tc_dec_result       (tc_dec_result),
-      .dec_tc_rd_en        (dec_tc_rd_en),
-      .dec_tc_rd_word      (dec_tc_rd_word),
-      .tc_dec_rd_data      (tc_dec_rd_data),
+      .me_tc_open_valid    (me_tc_open_valid),
+      .tc_me_open_ready    (tc_me_open_ready),
+      .me_tc_open          (me_tc_open),
+      .me_tc_write_valid   (me_tc_write_valid),
+      .me_tc_write         (me_tc_write),
       .ana_dec_result_valid(ana_dec_result_valid),
       .ana_dec_result_ready(ana_dec_result_ready),
       .ana_dec_result      (ana_dec_result),

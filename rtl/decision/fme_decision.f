@@ -4,3 +4,4 @@ rtl/decision/fme_decision_cost.sv
 rtl/decision/fme_decision_tree.sv
 rtl/decision/fme_decision_emit.sv
 rtl/decision/fme_decision.sv
+rtl/decision/fme_mode_decision.sv

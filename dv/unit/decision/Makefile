@@ -12,7 +12,7 @@ BUILD_DIR ?= build/decision
 TB_LIST   := $(UNIT_DIR)/fme_decision_tb.f
 TB_TOP    := fme_decision_tb
 LINT_LIST := $(UNIT_DIR)/lint.f
-LINT_TOPS := fme_temporal fme_decision
+LINT_TOPS := fme_temporal fme_decision fme_mode_decision
 ELAB_LIST := $(UNIT_DIR)/elab.f
 
 SEEDS         ?= 1 2 3 4 5 6

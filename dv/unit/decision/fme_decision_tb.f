@@ -15,6 +15,7 @@ rtl/decision/fme_decision_cost.sv
 rtl/decision/fme_decision_tree.sv
 rtl/decision/fme_decision_emit.sv
 rtl/decision/fme_decision.sv
+rtl/decision/fme_mode_decision.sv
 rtl/checkers/fme_temporal_checker.sv
 rtl/checkers/fme_decision_checker.sv
 dv/unit/decision/fme_decision_model_pkg.sv

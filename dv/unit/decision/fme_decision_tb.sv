@@ -16,9 +16,6 @@ module fme_decision_tb;
   logic                            tc_dec_result_valid;
   logic                            tc_dec_result_ready;
   classified_t                     tc_dec_result;
-  logic                            dec_tc_rd_en;
-  result_addr_t                    dec_tc_rd_word;
-  result_word_t                    tc_dec_rd_data;
   logic                            ana_dec_result_valid;
   logic                            ana_dec_result_ready;
   analysis_t                       ana_dec_result;
@@ -58,7 +55,7 @@ module fme_decision_tb;
   int                               record_beat;
   int unsigned                      classifier_busy;
 
-  fme_temporal u_temporal (
+  fme_mode_decision u_mode_decision (
       .clk(clk),
       .rst_n(rst_n),
       .job_slot_cfg(job_slot_cfg),
@@ -67,24 +64,6 @@ module fme_decision_tb;
       .me_tc_open(me_tc_open),
       .me_tc_write_valid(me_tc_write_valid),
       .me_tc_write(me_tc_write),
-      .tc_dec_result_valid(tc_dec_result_valid),
-      .tc_dec_result_ready(tc_dec_result_ready),
-      .tc_dec_result(tc_dec_result),
-      .dec_tc_rd_en(dec_tc_rd_en),
-      .dec_tc_rd_word(dec_tc_rd_word),
-      .tc_dec_rd_data(tc_dec_rd_data)
-  );
-
-  fme_decision u_decision (
-      .clk(clk),
-      .rst_n(rst_n),
-      .job_slot_cfg(job_slot_cfg),
-      .tc_dec_result_valid(tc_dec_result_valid),
-      .tc_dec_result_ready(tc_dec_result_ready),
-      .tc_dec_result(tc_dec_result),
-      .dec_tc_rd_en(dec_tc_rd_en),
-      .dec_tc_rd_word(dec_tc_rd_word),
-      .tc_dec_rd_data(tc_dec_rd_data),
       .ana_dec_result_valid(ana_dec_result_valid),
       .ana_dec_result_ready(ana_dec_result_ready),
       .ana_dec_result(ana_dec_result),
@@ -92,6 +71,11 @@ module fme_decision_tb;
       .dec_rw_beat_ready(dec_rw_beat_ready),
       .dec_rw_beat(dec_rw_beat)
   );
+
+  // classified results inside the block, checked against the model
+  assign tc_dec_result_valid = u_mode_decision.tc_dec_result_valid;
+  assign tc_dec_result_ready = u_mode_decision.tc_dec_result_ready;
+  assign tc_dec_result       = u_mode_decision.tc_dec_result;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -487,7 +471,10 @@ module fme_decision_tb;
 
   // classifier occupancy, read from inside the unit for the cycle figure only
   always @(posedge clk) begin
-    if (rst_n && u_temporal.tc_state_q != u_temporal.CLASSIFY_IDLE) classifier_busy++;
+    if (rst_n && u_mode_decision.u_temporal.tc_state_q !=
+        u_mode_decision.u_temporal.CLASSIFY_IDLE) begin
+      classifier_busy++;
+    end
   end
 
   // write stream
