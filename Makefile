@@ -140,30 +140,15 @@ FORMAL_LIMIT  ?= 600
 # limit and listed without failing.
 FORMAL_KNOWN  ?= fme_record_writer_acks
 FORMAL_KNOWN_LIMIT ?= 60
-formal_tasks   = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^\#/d;/^ *$$/d;p}' $(1))
+# proofs run side by side, one a core
+FORMAL_PARALLEL ?= 3
 
 .PHONY: formal coverage
 
 formal: | $(BUILD_DIR)/formal
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no .sby files in formal/"; exit 1; }
-	@passed=0; failed=0; known=0; \
-	$(foreach job,$(FORMAL_JOBS),$(foreach task,$(or $(call formal_tasks,$(job)),-), \
-	  name=$(basename $(notdir $(job)))$(if $(filter-out -,$(task)),_$(task)); \
-	  dir=$(BUILD_DIR)/formal/$$name; start=$$SECONDS; \
-	  limit=$(FORMAL_LIMIT); is_known=0; \
-	  if echo " $(FORMAL_KNOWN) " | grep -q " $$name "; then \
-	    limit=$(FORMAL_KNOWN_LIMIT); is_known=1; fi; \
-	  TMPDIR=/tmp timeout $$limit $(SBY) -f -d $$dir $(job) $(filter-out -,$(task)) \
-	    > $(BUILD_DIR)/formal/$$name.log 2>&1 || true; \
-	  status=$$( (head -n 1 $$dir/status 2>/dev/null || true) | cut -d " " -f 1); \
-	  if [ "$$status" = PASS ]; then passed=$$((passed + 1)); \
-	  elif [ $$is_known = 1 ]; then known=$$((known + 1)); \
-	    status="NOT PROVED, known issue ($${status:-no status}, log $(BUILD_DIR)/formal/$$name.log)"; \
-	  else failed=$$((failed + 1)); status="FAIL ($${status:-no status}, log $(BUILD_DIR)/formal/$$name.log)"; fi; \
-	  echo "formal: $$name $$status $$((SECONDS - start)) s";)) \
-	echo "formal: $$known known issues not proved"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	PARALLEL=$(FORMAL_PARALLEL) LIMIT=$(FORMAL_LIMIT) KNOWN="$(FORMAL_KNOWN)" KNOWN_LIMIT=$(FORMAL_KNOWN_LIMIT) \
+	  SBY=$(SBY) formal/run_proofs.sh $(BUILD_DIR)/formal $(FORMAL_JOBS)
 
 # line and branch coverage of rtl/ from Verilator's counters, and the cover points of
 # the test plan at both builds

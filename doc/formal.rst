@@ -5,8 +5,8 @@ The proofs in ``formal/`` are SymbiYosys jobs. Each job instantiates one unit
 in a property module (``formal/*_props.sv``) that drives the unit's inputs
 freely, constrains them only where the unit's neighbours are bound by the
 interface specification, and checks the unit's outputs with immediate
-assertions. ``make formal`` runs every task of every job with a limit of 600 s
-and passes only on PASS. Tasks listed in ``FORMAL_KNOWN`` run with a limit of
+assertions. ``make formal`` runs every task of every job, three at a time
+(``FORMAL_PARALLEL``), with a limit of 600 s each, and passes only on PASS. Tasks listed in ``FORMAL_KNOWN`` run with a limit of
 60 s, are reported as not proved and do not fail the target.
 
 Every proof is unbounded except one bounded check, which stands in for the
@@ -67,7 +67,7 @@ job                        tasks           properties
 Results
 -------
 
-The times were measured with ``make formal``, one task at a time on one core.
+The times were measured with ``make formal``, each task on one core.
 
 ======================================  ==================  ========  ==========
 task                                    method              time (s)  result
