@@ -688,6 +688,29 @@ class Context:
         self.last_searched = False
         self.deferred = []
         self.rejected = 0
+        # decimated plane, field and failure of the last two pictures dispatched
+        self.ran = []
+
+
+def depends_on_failed(ctx, ref_use, op, field_usable):
+    """How a picture depends on a failed picture: "output" when a searched decimated reference is
+    the output of its predecessor or of the picture dispatched before it and that picture failed,
+    "field" when only the predecessor's co-located field ties it to the failure, else None.
+
+    The field is used only when the predecessor had not failed by the dispatch, which timing
+    decides, so a dependency on the field alone may or may not end the picture.
+    """
+    dependency = None
+    for number, (dec_base, field_base, failed) in enumerate(ctx.ran):
+        searched = any(ref_use[r] and op["ref_dec"][r] == dec_base for r in range(2))
+        field = field_usable and number == len(ctx.ran) - 1 and op["colmv"] == field_base
+        if (searched or field) and failed is None:
+            raise ValueError(f"POC {op['poc']} reads the output of a picture that may or may not have failed")
+        if failed and searched:
+            return "output"
+        if failed and field:
+            dependency = "field"
+    return dependency
 
 
 def commit_epoch(next_epoch, active):
@@ -737,22 +760,49 @@ def descriptor_malformed(op):
     return op["qp"] > 51 or any(address & 0x1FF or address >> 40 for address in used)
 
 
-# Statuses a case can expect of a picture that ran. Such a picture is modelled in full,
-# so the CTUs it did finish can be compared, and its CTU count is only known to fall short of
-# the picture's, which the completion gives as a negative count.
-FAILED_RUNS = ("ABORTED", "READ_ERROR", "WRITE_ERROR", "DEPENDENCY")
+# A picture that fails while it runs is modelled in full, so the CTUs it did finish can be
+# compared. Where its CTUs done are known only to fall short of a bound n, the completion
+# gives them as -n.
 
 # Reads a picture makes, each named as a case injects an error response on it.
 WINDOW_READS = ("ref0_full", "ref1_full", "ref0_dec", "ref1_dec", "colmv")
 
 
-def injected_outcome(op, ref_use, colmv_use, count):
-    """Status and CTUs done of a picture that ran with an injected error response.
+def status_value(names):
+    """Completion status of a set of status names: one code, or a tuple of codes where timing
+    decides which event reaches the picture first."""
+    codes = sorted({STATUS[name] for name in names})
+    return codes[0] if len(codes) == 1 else tuple(codes)
 
-    A window or field error can land after the last CTU has started, so the CTUs done are
-    only bounded by the count, given as -(count + 1). Write responses of a picture return in
-    order, so a write error leaves exactly the CTUs before the earliest failing one done.
+
+def status_codes(value):
+    """Codes a completion status allows, from a code, a tuple of codes or names joined by "|"."""
+    if isinstance(value, str):
+        return frozenset(STATUS[name] for name in value.split("|"))
+    if isinstance(value, tuple):
+        return frozenset(value)
+    return frozenset([value])
+
+
+def status_text(value):
+    """A completion status as the host script writes it."""
+    return "|".join(str(code) for code in sorted(status_codes(value)))
+
+
+def injected_outcome(op, ref_use, colmv_use, count, events=()):
+    """Status and CTUs done of a picture that ran with injected error responses, or with other
+    events (abort, failed dependency) that can reach it.
+
+    The first event to reach a picture sets its status, so where several can, the status is a
+    tuple of codes. Whatever the status, the CTUs done end before the earliest CTU with a failed
+    write, and write responses of a picture return in order, so a write error alone leaves
+    exactly the CTUs before that CTU done. A source read error at a later CTU changes nothing,
+    because every CTU before the failed read had started and finishes. With any other event the
+    earliest failing CTU may never start, so the count is only bounded by it. Without a write
+    error a window or field error can land after the last CTU has started, so the count is
+    bounded by -(count + 1), and the source, abort and dependency outcomes by -count.
     """
+    names = set(events)
     read = op.get("read_fault")
     if read is not None:
         if read not in WINDOW_READS:
@@ -760,16 +810,31 @@ def injected_outcome(op, ref_use, colmv_use, count):
         made = colmv_use if read == "colmv" else ref_use[int(read[3])]
         if not made:
             raise ValueError(f"read fault on {read}, which the picture does not read")
-        return "READ_ERROR", -(count + 1)
+        names.add("READ_ERROR")
+    source = op.get("source_fault")
+    if source is not None:
+        if not 0 < source < count:
+            raise ValueError(f"source read fault on CTU {source} of a picture of {count} CTUs")
+        names.add("READ_ERROR")
     faults = op.get("write_faults")
+    first_write = None
     if faults:
         for ctu, region in faults:
             if not 0 <= ctu < count:
                 raise ValueError(f"write fault on CTU {ctu} of a picture of {count} CTUs")
             if region not in WRITE_REGIONS:
                 raise ValueError(f"unknown write region {region}")
-        return "WRITE_ERROR", min(ctu for ctu, _ in faults)
-    return None
+        first_write = min(ctu for ctu, _ in faults)
+        names.add("WRITE_ERROR")
+    if not names:
+        return None
+    status = status_value(names)
+    if first_write is not None:
+        others = names - {"WRITE_ERROR"}
+        if not others or (others == {"READ_ERROR"} and read is None and source > first_write):
+            return status, first_write
+        return status, -(first_write + 1)
+    return status, -(count + 1) if read is not None else -count
 
 
 def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, contexts=None):
@@ -858,13 +923,17 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
             picture.out = op["out"]
             pictures.append(picture)
             records, field_base, dec_base = output_regions(op["out"], geometry.count)
-            injected = injected_outcome(op, ref_use, colmv_use, geometry.count)
-            if injected is not None:
-                status, done = injected
-            elif op.get("expect") in FAILED_RUNS:
-                status, done = op["expect"], -geometry.count
-            else:
-                status, done = "OK", geometry.count
+            events = set()
+            if "ABORTED" in str(op.get("expect") or "").split("|"):
+                events.add("ABORTED")
+            field_usable = bool(flags >> 2 & 1) and not first and ctx.last_searched
+            dependency = depends_on_failed(ctx, ref_use, op, field_usable)
+            if dependency:
+                events.add("DEPENDENCY")
+            injected = injected_outcome(op, ref_use, colmv_use, geometry.count, events)
+            status, done = injected if injected is not None else (STATUS["OK"], geometry.count)
+            if dependency == "field" and status == STATUS["DEPENDENCY"]:
+                status, done = (STATUS["OK"], STATUS["DEPENDENCY"]), -(geometry.count + 1)
             picture.status, picture.done = status, done
             # a picture cut short at an unknown CTU keeps every beat, and the testbench drops those past
             # the CTUs done of its completion
@@ -882,8 +951,15 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
                     notify.append((op["ctx"], op["poc"], ctu.index))
             outputs[dec_base] = picture.dec_plane
             outputs[("field", field_base)] = [c.field for c in picture.results]
-            completions.append((op["ctx"], op["poc"], STATUS[status], done))
-            ctx.last_failed = status != "OK"
+            completions.append((op["ctx"], op["poc"], status, done))
+            codes = status_codes(status)
+            failed = None if STATUS["OK"] in codes and len(codes) > 1 else status != STATUS["OK"]
+            ctx.last_failed = failed is not False
+            # A picture that the host's abort can end may never have been dispatched, unless the
+            # case injects an error on its own transfers.
+            faulted = any(op.get(key) is not None for key in ("read_fault", "source_fault", "write_faults"))
+            if STATUS["ABORTED"] not in codes or faulted:
+                ctx.ran = (ctx.ran + [(dec_base, field_base, failed)])[-2:]
             # a picture that searched nothing leaves a field of zero vectors, which the next one does not use
             ctx.last_searched = any(ref_use)
     return pictures, beats, notify, completions

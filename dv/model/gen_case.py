@@ -156,14 +156,22 @@ def qp_list(phase):
 
 
 def expected_status(phase, k):
+    """Status a case expects of picture k of a phase, several names joined by "|" where timing
+    decides which event reaches the picture first."""
+    expect = phase["expect"]
+    if isinstance(expect, list) and k < len(expect) and expect[k]:
+        return expect[k]
     if phase["abort"]:
         return "ABORTED"
     if phase["replaced"]:
         return "EPOCH_ERROR"
-    expect = phase["expect"]
     if isinstance(expect, list):
-        return expect[k] if k < len(expect) and expect[k] else "OK"
+        return "OK"
     return expect or "OK"
+
+
+# statuses of descriptors that may never have run
+NOT_RUN = {model.STATUS[name] for name in ("EPOCH_ERROR", "ABORTED", "DESC_READ")}
 
 
 def context_program(fields, phases, layout, rng, scratch):
@@ -251,14 +259,16 @@ def context_program(fields, phases, layout, rng, scratch):
             out = cursor
             cursor = align(cursor + 3584 * geometry.count)
             status = expected_status(phase, k)
+            write_faults = [fault for fault in write_errors(phase, geometry.count) if fault[0] == k]
             entry = {"ctx": ctx, "poc": poc, "src": src, "out": out, "plane": plane, "geometry": geometry,
                      "motion": motion[k], "qp": qp_list(phase)[k], "phase": number,
                      "bad": k in phase["malformed"], "status": status}
             pictures.append(entry)
             phase_pictures.append(entry)
-            # pictures that never ran or were cut short by the host serve no later picture
-            good = [p for p in pictures[first_index:-1]
-                    if not p["bad"] and p["status"] not in ("EPOCH_ERROR", "ABORTED", "DESC_READ")]
+            # Pictures that may never have run serve no later picture. A failed write shows that
+            # the picture ran, whatever else ended it.
+            entry["ran"] = bool(write_faults) or not model.status_codes(status) & NOT_RUN
+            good = [p for p in pictures[first_index:-1] if not p["bad"] and p["ran"]]
             previous = [good[-1 - d] if len(good) > d else None for d in (0, 1)]
             entry["reference"] = previous[0]
             flags = 0
@@ -295,19 +305,20 @@ def context_program(fields, phases, layout, rng, scratch):
                 refs = [junk, junk + 3584 * geometry.count]
                 decs = [junk + 2 * 3584 * geometry.count, junk + 3 * 3584 * geometry.count]
                 colmv = junk
+            # injected error responses, each read range failing once
+            faults = {}
             if phase["read_error"] and phase["read_error"][0] == k:
                 ctu = phase["read_error"][1]
                 if not 0 < ctu < geometry.count:
                     raise ValueError("read_error names a CTU outside 1 to the CTU count")
                 program.append(f"slverr_once 0x{src + 8192 * ctu:x} 0x{src + 8192 * ctu + 511:x}")
+                faults["source_fault"] = ctu
             if phase["steer_last"] and phase["steer_last"][0] == "commit_staged" and k + 1 == len(planes):
                 # this picture carries a staged epoch, which the steered commit below replaces
                 program.append(f"commit {ctx}")
                 program.append("idle 200")
                 operations.append({"op": "commit", "ctx": ctx})
                 commits += 1
-            # error responses on one read or on the writes of the last CTU, the read's range failing once
-            faults = {}
             if k in phase["descriptor_error"]:
                 descriptor = ring_base + 64 * ((len(pictures) - 1) % fields["ring_size"])
                 program.append(f"slverr_once 0x{descriptor:x} 0x{descriptor + 63:x}")
@@ -317,7 +328,6 @@ def context_program(fields, phases, layout, rng, scratch):
                 start = window_region(kind, refs, decs, colmv)
                 program.append(f"slverr_once 0x{start:x} 0x{start + 511:x}")
                 faults["read_fault"] = kind
-            write_faults = [fault for fault in write_errors(phase, geometry.count) if fault[0] == k]
             if write_faults:
                 faults["write_faults"] = []
                 for _, ctu, region in write_faults:
@@ -530,7 +540,7 @@ def build(case, programs, out_dir, check, write=True):
     for entry in pictures:
         got = outcome[(entry["ctx"], entry["poc"])]
         wanted = "DESC_ERROR" if entry["bad"] else entry["status"]
-        if got[2] != model.STATUS[wanted]:
+        if model.status_codes(got[2]) != model.status_codes(wanted):
             raise ValueError(f"context {entry['ctx']} POC {entry['poc']}: the case expects {wanted}, "
                              f"the model gives status {got[2]}")
     for program in contexts:
@@ -540,7 +550,7 @@ def build(case, programs, out_dir, check, write=True):
     def resolve(line):
         if isinstance(line, tuple):
             c = outcome[(line[1], line[2])]
-            return f"wait {c[0]} {c[1]} {c[2]} {c[3] if c[3] >= 0 else f'<{-c[3]}'}"
+            return f"wait {c[0]} {c[1]} {model.status_text(c[2])} {c[3] if c[3] >= 0 else f'<{-c[3]}'}"
         return line
 
     final_host = ["read 0x000 0x464D4531 0xFFFFFFFF"]

@@ -400,7 +400,7 @@ def build(case, plans, run, drawer, out_dir):
     for entry in pictures:
         got = outcome[(entry["ctx"], entry["poc"])]
         wanted = "DESC_ERROR" if entry["bad"] else entry["status"]
-        if got[2] != model.STATUS[wanted]:
+        if model.status_codes(got[2]) != model.status_codes(wanted):
             raise ValueError(f"context {entry['ctx']} POC {entry['poc']}: the case expects {wanted}, "
                              f"the model gives status {got[2]}")
 
@@ -408,7 +408,7 @@ def build(case, plans, run, drawer, out_dir):
     def resolve(line):
         if isinstance(line, tuple):
             c = outcome[(line[1], line[2])]
-            return f"wait {c[0]} {c[1]} {c[2]} {c[3] if c[3] >= 0 else '*'}"
+            return f"wait {c[0]} {c[1]} {model.status_text(c[2])} {c[3] if c[3] >= 0 else '*'}"
         return line
 
     build_word = BUILD_CONTEXTS[case["build"]] | BUILD_ENGINES[case["build"]] << 8
@@ -446,11 +446,12 @@ def build(case, plans, run, drawer, out_dir):
     with open(os.path.join(out_dir, "args.txt"), "w") as handle:
         handle.write(" ".join(args) + "\n")
     statuses = {}
-    for c in completions:
-        statuses[c[2]] = statuses.get(c[2], 0) + 1
     names = {v: k for k, v in model.STATUS.items()}
+    for c in completions:
+        name = "|".join(names[code] for code in sorted(model.status_codes(c[2])))
+        statuses[name] = statuses.get(name, 0) + 1
     print(f"{case['name']}: {len(contexts)} contexts, {len(pictures)} pictures, {info['ctus']} CTUs modelled, "
-          f"statuses {', '.join(f'{names[k]} {v}' for k, v in sorted(statuses.items()))}, "
+          f"statuses {', '.join(f'{k} {v}' for k, v in sorted(statuses.items()))}, "
           f"model {model_seconds:.1f} s, run {' '.join(args)}")
 
 

@@ -400,22 +400,75 @@ def test_commit_during_copy_is_rejected():
 
 
 def test_injected_outcomes():
-    # a window or field error counts only where the picture makes that read
-    assert model.injected_outcome({"read_fault": "ref1_full"}, [1, 0], True, 6) is None
-    assert model.injected_outcome({"read_fault": "ref1_dec"}, [1, 1], False, 6) == ("READ_ERROR", -7)
-    assert model.injected_outcome({"read_fault": "colmv"}, [1, 1], False, 6) is None
-    assert model.injected_outcome({"read_fault": "colmv"}, [0, 0], True, 6) == ("READ_ERROR", -7)
-    assert model.injected_outcome({"write_faults": [(5, "record")]}, [0, 0], False, 6) == ("WRITE_ERROR", 5)
-    assert model.injected_outcome({"write_faults": [(0, "tile")]}, [0, 0], False, 6) == ("WRITE_ERROR", 0)
+    status = model.STATUS
+    both = (status["READ_ERROR"], status["WRITE_ERROR"])
+    assert model.injected_outcome({"read_fault": "ref1_dec"}, [1, 1], False, 6) == (status["READ_ERROR"], -7)
+    assert model.injected_outcome({"read_fault": "colmv"}, [0, 0], True, 6) == (status["READ_ERROR"], -7)
+    assert model.injected_outcome({"source_fault": 3}, [0, 0], False, 6) == (status["READ_ERROR"], -6)
+    assert model.injected_outcome({"write_faults": [(5, "record")]}, [0, 0], False, 6) == (status["WRITE_ERROR"], 5)
+    assert model.injected_outcome({"write_faults": [(0, "tile")]}, [0, 0], False, 6) == (status["WRITE_ERROR"], 0)
+    assert model.injected_outcome({}, [1, 1], True, 6) is None
     # the earliest failing CTU decides
     faults = {"write_faults": [(4, "field"), (2, "tile"), (3, "record")]}
-    assert model.injected_outcome(faults, [0, 0], False, 6) == ("WRITE_ERROR", 2)
-    for op in ({"write_faults": [(6, "record")]}, {"write_faults": [(1, "descriptor")]}, {"read_fault": "source"}):
+    assert model.injected_outcome(faults, [0, 0], False, 6) == (status["WRITE_ERROR"], 2)
+    # a source read error after the failed write leaves the CTUs done exact, any other event bounds them
+    assert model.injected_outcome({"write_faults": [(1, "record")], "source_fault": 4}, [0, 0], False, 6) == (both, 1)
+    assert model.injected_outcome({"write_faults": [(3, "record")], "source_fault": 3}, [0, 0], False, 6) == (both, -4)
+    assert model.injected_outcome({"write_faults": [(2, "field")], "read_fault": "ref0_dec"}, [1, 0], False,
+                                  6) == (both, -3)
+    assert model.injected_outcome({"write_faults": [(1, "record")]}, [0, 0], False, 6,
+                                  {"ABORTED"}) == ((status["ABORTED"], status["WRITE_ERROR"]), -2)
+    assert model.injected_outcome({"write_faults": [(0, "field")]}, [1, 1], True, 6,
+                                  {"DEPENDENCY"}) == ((status["WRITE_ERROR"], status["DEPENDENCY"]), -1)
+    assert model.injected_outcome({}, [1, 0], False, 6, {"DEPENDENCY"}) == (status["DEPENDENCY"], -6)
+    for op in ({"write_faults": [(6, "record")]}, {"write_faults": [(1, "descriptor")]}, {"read_fault": "source"},
+               {"read_fault": "ref1_full"}, {"read_fault": "colmv"}, {"source_fault": 0}, {"source_fault": 6}):
         try:
-            model.injected_outcome(op, [0, 0], False, 6)
+            model.injected_outcome(op, [1, 0], False, 6)
         except ValueError:
             continue
         raise AssertionError(f"{op} was accepted")
+
+
+def test_status_sets():
+    assert model.status_codes("READ_ERROR|WRITE_ERROR") == {5, 6}
+    assert model.status_codes((5, 6)) == model.status_codes("WRITE_ERROR|READ_ERROR")
+    assert model.status_codes(0) == model.status_codes("OK")
+    assert model.status_text((6, 7)) == "6|7" and model.status_text(1) == "1"
+
+
+def dependency_run(failing, flags):
+    """Three pictures of 128x64, the second failing as given, the third searching with the given flags."""
+    width, height = 128, 64
+    ramp = np.add.outer(5 * np.arange(height), 11 * np.arange(width + 8)) % 1024
+    planes = {512 * (k + 1): ramp[:, 4 * k:4 * k + width] for k in range(3)}
+    cfg = {"width": width, "height": height, "range_x": 16, "range_y": 8, "refs": 2, "thr_h": 4, "thr_v": 1}
+    operations = [{"op": "cfg", "ctx": 0, "cfg": cfg}, {"op": "qp", "ctx": 0, "qp": 30, "row": (65470, 65523, 480)},
+                  {"op": "commit", "ctx": 0}]
+    out = [(1 << 20) * (k + 1) for k in range(3)]
+    for k in range(3):
+        picture_flags = (0, 5, flags)[k]
+        submit = {"op": "submit", "ctx": 0, "poc": k, "qp": 30, "flags": picture_flags, "src": 512 * (k + 1),
+                  "ref": [512 * k, 512 * (k - 1)], "ref_dec": [out[k - 1] + 3072 * 2, out[k - 2] + 3072 * 2],
+                  "colmv": out[k - 1] + 2560 * 2, "out": out[k]}
+        if k == 1:
+            submit.update(failing)
+        operations.append(submit)
+    return model.run_jobs(operations, planes)[3]
+
+
+def test_dependency_outcomes():
+    status = model.STATUS
+    # searching the failed predecessor's output
+    completions = dependency_run({"write_faults": [(1, "record")]}, 1)
+    assert completions[1][2:] == (status["WRITE_ERROR"], 1)
+    assert completions[2][2:] == (status["DEPENDENCY"], -2)
+    # searching only the picture before it, whose output is exact, and taking the failed field
+    completions = dependency_run({"write_faults": [(1, "record")]}, 6)
+    assert completions[2][2:] == ((status["OK"], status["DEPENDENCY"]), -3)
+    # a clean predecessor leaves the third picture alone
+    completions = dependency_run({}, 7)
+    assert [c[2:] for c in completions] == [(status["OK"], 2)] * 3
 
 
 def test_write_error_on_middle_ctu():
