@@ -56,10 +56,9 @@ module fme_source_fetch
     input  logic                                      me_sf_release
 );
 
-  localparam int BankCount = CTU_SIZE / BEAT_SAMPLES;
-  localparam int BankWidth = BEAT_SAMPLES * SAMPLE_W;
-  localparam int BankDepth = SRC_ENTRY_COUNT * CTU_SIZE;
-  localparam int BankAddrW = SRC_ENTRY_W + 6;
+  localparam int QuarterCount = CTU_SIZE / BEAT_SAMPLES;
+  localparam int QuarterWidth = BEAT_SAMPLES * SAMPLE_W;
+  localparam int RowWidth = CTU_SIZE * SAMPLE_W;
   localparam int RowFifoDepth = 3;
   localparam int RowCountW = $clog2(RowFifoDepth + 1);
   localparam logic [SRC_ENTRY_W-1:0] LastEntry = SRC_ENTRY_W'(SRC_ENTRY_COUNT - 1);
@@ -143,6 +142,11 @@ module fme_source_fetch
   logic                                           wr_last_q;
   logic      [       IN_CTU_W-1:0]                wr_height_q;
 
+  // whole rows
+  logic      [ QuarterCount-2:0][QuarterWidth-1:0] row_stage_q;
+  logic                                            row_write;
+  logic      [     RowWidth-1:0]                   row_word;
+
   logic                                           dec_done_valid;
   logic      [    SRC_ENTRY_W-1:0]                dec_done_entry;
   dec_tile_t                                      dec_tile           [SRC_ENTRY_COUNT];
@@ -158,7 +162,10 @@ module fme_source_fetch
   logic      [                5:0]                ana_out_row_q;
   logic      [                5:0]                ana_read_row;
   logic      [      RowCountW-1:0]                ana_fifo_count;
-  logic      [      BankCount-1:0][BankWidth-1:0] ana_bank_data;
+  logic      [    SRC_ENTRY_W-1:0]                ana_read_entry;
+  logic      [    SRC_ENTRY_W-1:0]                ana_entry_q;
+  logic      [SRC_ENTRY_COUNT-1:0][ RowWidth-1:0] ana_entry_data;
+  logic      [       RowWidth-1:0]                ana_row_data;
   src_row_t                                       ana_push_row;
   // The read credit keeps the row FIFO from overflowing, and the FIFO checker flags a push when full.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -172,7 +179,10 @@ module fme_source_fetch
   logic      [       IN_CTU_W-1:0]                me_read_height;
   logic      [                5:0]                me_read_row;
   logic                                           me_read_valid_q;
-  logic      [      BankCount-1:0][BankWidth-1:0] me_bank_data;
+  logic      [    SRC_ENTRY_W-1:0]                me_read_entry;
+  logic      [    SRC_ENTRY_W-1:0]                me_entry_q;
+  logic      [SRC_ENTRY_COUNT-1:0][ RowWidth-1:0] me_entry_data;
+  logic      [       RowWidth-1:0]                me_row_data;
   logic      [       CTU_SIZE-1:0][ SAMPLE_W-1:0] me_samples_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -426,41 +436,62 @@ module fme_source_fetch
     end
   end
 
-  // source buffer, one copy a reader so the motion port never waits
+  // whole rows
+  // Quarters 0 to 2 of a row wait here and the row is written with quarter 3. The
+  // readers see only complete entries, so the late write changes no read.
+  always_ff @(posedge clk) begin
+    for (int quarter = 0; quarter < QuarterCount - 1; quarter++) begin
+      if (wr_valid_q && wr_quarter_q == 2'(quarter)) begin
+        row_stage_q[quarter] <= wr_samples_q;
+      end
+    end
+  end
+
+  assign row_write = wr_valid_q && wr_quarter_q == 2'(QuarterCount - 1);
+  assign row_word  = {wr_samples_q, row_stage_q};
+
+  // buffer reads
   assign ana_tag = entry_tag_q[clamp_entry(ana_ptr_q)];
+  assign ana_read_entry = clamp_entry(ana_ptr_q);
+  assign me_read_entry = clamp_entry(me_sf_rd_entry);
   assign me_read_height = entry_tag_q[clamp_entry(me_sf_rd_entry)].height_in;
   assign ana_read_row = ({1'b0, ana_row_q} >= ana_tag.height_in) ? 6'(ana_tag.height_in - 1'b1) : ana_row_q;
   assign me_read_row = ({1'b0, me_sf_rd_row} >= me_read_height) ? 6'(me_read_height - 1'b1) : me_sf_rd_row;
 
-  for (genvar bank = 0; bank < BankCount; bank++) begin : g_bank
+  // source buffer, one copy a reader so the motion port never waits
+  // Each entry has RAMs of its own, 64 rows deep, which map onto fakeregfile_64x64.
+  // The 128-word cell that a RAM of all three entries takes has its power rails
+  // 24 nm from its pins, and the router could not reach those pins cleanly.
+  for (genvar entry = 0; entry < SRC_ENTRY_COUNT; entry++) begin : g_entry
     fme_ram_1r1w #(
-        .DEPTH (BankDepth),
-        .WIDTH (BankWidth),
-        .ADDR_W(BankAddrW)
-    ) u_motion_bank (
+        .DEPTH(CTU_SIZE),
+        .WIDTH(RowWidth)
+    ) u_motion_rows (
         .clk(clk),
-        .ram_rd_en_i(me_sf_rd_en),
-        .ram_rd_addr_i({me_sf_rd_entry, me_read_row}),
-        .ram_rd_data_o(me_bank_data[bank]),
-        .ram_wr_en_i(wr_valid_q && wr_quarter_q == 2'(bank)),
-        .ram_wr_addr_i({wr_entry_q, wr_row_q}),
-        .ram_wr_data_i(wr_samples_q)
+        .ram_rd_en_i(me_sf_rd_en && me_read_entry == SRC_ENTRY_W'(entry)),
+        .ram_rd_addr_i(me_read_row),
+        .ram_rd_data_o(me_entry_data[entry]),
+        .ram_wr_en_i(row_write && wr_entry_q == SRC_ENTRY_W'(entry)),
+        .ram_wr_addr_i(wr_row_q),
+        .ram_wr_data_i(row_word)
     );
 
     fme_ram_1r1w #(
-        .DEPTH (BankDepth),
-        .WIDTH (BankWidth),
-        .ADDR_W(BankAddrW)
-    ) u_analysis_bank (
+        .DEPTH(CTU_SIZE),
+        .WIDTH(RowWidth)
+    ) u_analysis_rows (
         .clk(clk),
-        .ram_rd_en_i(ana_issue),
-        .ram_rd_addr_i({ana_ptr_q, ana_read_row}),
-        .ram_rd_data_o(ana_bank_data[bank]),
-        .ram_wr_en_i(wr_valid_q && wr_quarter_q == 2'(bank)),
-        .ram_wr_addr_i({wr_entry_q, wr_row_q}),
-        .ram_wr_data_i(wr_samples_q)
+        .ram_rd_en_i(ana_issue && ana_read_entry == SRC_ENTRY_W'(entry)),
+        .ram_rd_addr_i(ana_read_row),
+        .ram_rd_data_o(ana_entry_data[entry]),
+        .ram_wr_en_i(row_write && wr_entry_q == SRC_ENTRY_W'(entry)),
+        .ram_wr_addr_i(wr_row_q),
+        .ram_wr_data_i(row_word)
     );
   end
+
+  assign me_row_data  = me_entry_data[clamp_entry(me_entry_q)];
+  assign ana_row_data = ana_entry_data[clamp_entry(ana_entry_q)];
 
   // decimated tiles
   fme_decimator u_decimator (
@@ -502,10 +533,11 @@ module fme_source_fetch
     if (ana_issue) begin
       ana_tag_q     <= ana_tag;
       ana_out_row_q <= ana_row_q;
+      ana_entry_q   <= ana_read_entry;
     end
   end
 
-  assign ana_push_row = '{tag: ana_tag_q, row: ana_out_row_q, samples: ana_bank_data};
+  assign ana_push_row = '{tag: ana_tag_q, row: ana_out_row_q, samples: ana_row_data};
 
   fme_fifo #(
       .WIDTH($bits(src_row_t)),
@@ -554,8 +586,11 @@ module fme_source_fetch
   end
 
   always_ff @(posedge clk) begin
+    if (me_sf_rd_en) begin
+      me_entry_q <= me_read_entry;
+    end
     if (me_read_valid_q) begin
-      me_samples_q <= me_bank_data;
+      me_samples_q <= me_row_data;
     end
   end
 
