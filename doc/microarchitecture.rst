@@ -519,7 +519,8 @@ module                      role
 ``fme_window_walker`` x 4   fill order of one ring (full and decimated, per
                             reference), gate, credits, landed position
 ``fme_window_colmv``        co-located field reads, two CTU entries
-``fme_window_arbiter`` x 2  round-robin request register per read client
+``fme_window_arbiter`` x 2  round-robin pick and two request entries per
+                            read client
 ``fme_window_full_land``    placement of full-resolution beats
 ``fme_window_full_ring``    write buffer and eight banks per reference
 ``fme_window_full_read``    70-sample row reads
@@ -533,7 +534,9 @@ Picture queue and head
 
 Slots from ``job_win_pic`` enter a 4-entry queue with 4-bit sequence
 numbers, which let every walker tell whether a picture is ahead of or behind
-the head. The head CTU follows the motion search. It moves on
+the head. The beat and the ready it met are registered at the port, and the
+slot enters the queue in the next cycle. ``job_win_pic_ready`` and
+``win_job_slot_reading`` count the slot while it waits there. The head CTU follows the motion search. It moves on
 ``me_win_ctu_done`` in raster order and leaves the picture when its index
 reaches the slot's ``ctu_limit``, so a picture cut short by an error or abort
 is left at once. The ready bits are registered. In the cycle of
@@ -576,7 +579,23 @@ the predecessor has acknowledged that CTU or has ended.
 
 Each walker holds credits for its landing buffer (64 beats full resolution,
 two tiles decimated) and raises a burst only when it can pay for all of its
-beats, so the read client always has room for returned data. The landed
+beats, so the read client always has room for returned data.
+
+Burst addresses are computed a cycle ahead of the raise, because the walkers'
+address registers are loaded from the slot table and read out at the read
+clients, which are placed far apart. The first burst address of an item is
+formed while the item waits at its gate, and every later one adds the row
+stride or 512 bytes to the one before, so the raise only copies a register.
+The step's address moves by a stride registered at load, and the last column
+and last step are kept as flags, so no address register waits on a compare
+of the step or column count.
+
+Each arbiter keeps up to two requests. The port's ready is only registered,
+so a transfer is known in the cycle after it. In that cycle the port already
+shows the second entry, so the client can still take a request every cycle,
+and the burst enters the landing queue and the count of bursts in flight. The
+read clients return no beat in the cycle after a transfer, so the landing
+queue always holds the burst before its first beat. The landed
 position moves when the last beat of an item's last burst is written into
 the banks. A tag FIFO of four items keeps these positions in request order.
 
@@ -633,9 +652,10 @@ Read pipelines
 =======  ====================================  ================================
 cycle    full resolution                       decimated
 =======  ====================================  ================================
-request  clamp ``y`` to the picture and ``x``  clamp ``x`` and ``y`` to the
-         to ``-69`` to ``W - 1``, row base     decimated picture, ring row
-s1       six banks read, address per bank      seven groups read at one column
+request  request and ready registered          request and ready registered
+s1       clamp ``y`` to the picture and ``x``  clamp ``x`` and ``y`` to the
+         to ``-69`` to ``W - 1``, row base,    decimated picture, ring row,
+         six banks read, address per bank      seven groups read at one column
                                                address
 s2       rotate, shift by ``x mod 16``,        pick the column, order the rows,
          fill left and right of the picture    repeat the edge rows
@@ -643,15 +663,23 @@ out      70-sample row register                column register
 =======  ====================================  ================================
 
 Both pipelines return data exactly three cycles after the request is taken,
-as ``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. Reads have priority
-over fills at every bank, and only the holds above refuse a read. Both
-references share one read pipeline of each kind, and ``ref_sel`` picks the
-ring.
+as ``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. No request port
+drives logic before its register. The row base or ring row of ``y`` is looked
+up, and the banks whose words lie in the row are found for each clamp of
+``x``, while the request is compared with the picture, and the compares then
+pick among them. The picture's last row and column, with their row base and
+banks, are registered from the head, one cycle behind it. A head's first
+ready bit follows its load by a cycle, so these registers hold the head's
+picture by the time its first request is read.
+
+Reads have priority over fills at every bank, and only the holds above
+refuse a read. Both references share one read pipeline of each kind, and
+``ref_sel`` picks the ring.
 
 A burst with an error response gives one ``win_job_err`` pulse for its slot,
 the two clients taking turns when both report together. A slot is reported
 in ``win_job_slot_reading`` while it is in the window's queue, or has a burst
-raised by a walker, waiting in an arbiter's request register, or on either
+raised by a walker, waiting in an arbiter's request entries, or on either
 client up to its last beat. A raised request is never withdrawn, so a burst
 planned before the head left its picture is still issued and counted. The bit
 is registered, so it follows these events by one cycle.

@@ -43,12 +43,18 @@ module fme_window_checker
     input logic          [ REF_COUNT-1:0]                  dec_tile_room,
     input logic          [ REF_COUNT-1:0]                  full_walk_valid,
     input logic          [   REF_COUNT:0]                  dec_walk_valid,
+    input logic                                            full_fire,
+    input logic                                            dec_fire,
+    input logic          [ARB_ENTRIES-1:0]                 full_held_valid,
+    input logic          [ARB_ENTRIES-1:0]                 dec_held_valid,
     // bursts are watched for their slot only
     /* verilator lint_off UNUSEDSIGNAL */
     input fill_burst_t   [ REF_COUNT-1:0]                  full_walk_burst,
     input fill_burst_t   [   REF_COUNT:0]                  dec_walk_burst,
     input fill_burst_t                                     full_fire_burst,
-    input fill_burst_t                                     dec_fire_burst
+    input fill_burst_t                                     dec_fire_burst,
+    input fill_burst_t   [ARB_ENTRIES-1:0]                 full_held_burst,
+    input fill_burst_t   [ARB_ENTRIES-1:0]                 dec_held_burst
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -60,12 +66,12 @@ module fme_window_checker
   int unsigned dec_outstanding_q;
   int unsigned full_beat_q;
   int unsigned dec_beat_q;
-  logic full_fire;
-  logic dec_fire;
+  logic full_port_fire;
+  logic dec_port_fire;
   logic colmv_any_valid;
 
-  assign full_fire = win_rd_full_req_valid && win_rd_full_req_ready;
-  assign dec_fire  = win_rd_dec_req_valid && win_rd_dec_req_ready;
+  assign full_port_fire = win_rd_full_req_valid && win_rd_full_req_ready;
+  assign dec_port_fire  = win_rd_dec_req_valid && win_rd_dec_req_ready;
 
   always_comb begin
     colmv_any_valid = 1'b0;
@@ -77,6 +83,7 @@ module fme_window_checker
   end
 
   // slots of issued bursts in request order, until the last beat returns
+  // The arbiter learns of a transfer one cycle late, and its fire names the burst then.
   localparam int ISSUED_DEPTH = 16;
   localparam int ISSUED_W = $clog2(ISSUED_DEPTH);
 
@@ -114,7 +121,7 @@ module fme_window_checker
     end
   end
 
-  // slots with a burst raised by a walker, in a request register or not fully returned
+  // slots with a burst raised by a walker, in an arbiter entry or not fully returned
   always_comb begin
     slot_burst_held = '0;
     for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
@@ -127,11 +134,13 @@ module fme_window_checker
         slot_burst_held[dec_walk_burst[client].slot] = 1'b1;
       end
     end
-    if (win_rd_full_req_valid) begin
-      slot_burst_held[full_fire_burst.slot] = 1'b1;
-    end
-    if (win_rd_dec_req_valid) begin
-      slot_burst_held[dec_fire_burst.slot] = 1'b1;
+    for (int entry = 0; entry < ARB_ENTRIES; entry++) begin
+      if (full_held_valid[entry]) begin
+        slot_burst_held[full_held_burst[entry].slot] = 1'b1;
+      end
+      if (dec_held_valid[entry]) begin
+        slot_burst_held[dec_held_burst[entry].slot] = 1'b1;
+      end
     end
     for (int index = 0; index < ISSUED_DEPTH; index++) begin
       if (ISSUED_W'(ISSUED_W'(index) - full_issued_read_q) <
@@ -153,9 +162,9 @@ module fme_window_checker
       full_beat_q <= 0;
       dec_beat_q <= 0;
     end else begin
-      full_outstanding_q <= full_outstanding_q + 32'(full_fire) -
+      full_outstanding_q <= full_outstanding_q + 32'(full_port_fire) -
           32'(win_rd_full_beat_valid && win_rd_full_beat.last);
-      dec_outstanding_q <= dec_outstanding_q + 32'(dec_fire) -
+      dec_outstanding_q <= dec_outstanding_q + 32'(dec_port_fire) -
           32'(win_rd_dec_beat_valid && win_rd_dec_beat.last);
       if (win_rd_full_beat_valid) begin
         full_beat_q <= win_rd_full_beat.last ? 0 : full_beat_q + 1;
@@ -204,11 +213,11 @@ module fme_window_checker
 
   // returned beats
   window_full_beat_expected_a :
-  assert property (win_rd_full_beat_valid |-> full_outstanding_q != 0 || full_fire)
+  assert property (win_rd_full_beat_valid |-> full_outstanding_q != 0 || full_port_fire)
   else $error("window: full-resolution beat without a request");
 
   window_dec_beat_expected_a :
-  assert property (win_rd_dec_beat_valid |-> dec_outstanding_q != 0 || dec_fire)
+  assert property (win_rd_dec_beat_valid |-> dec_outstanding_q != 0 || dec_port_fire)
   else $error("window: decimated beat without a request");
 
   window_full_beat_last_a :
@@ -360,7 +369,13 @@ bind fme_window fme_window_checker u_fme_window_checker (
     .dec_walk_valid(dec_walk_valid),
     .full_walk_burst(full_walk_burst),
     .dec_walk_burst(dec_walk_burst),
+    .full_fire(full_fire),
+    .dec_fire(dec_fire),
+    .full_held_valid(full_held_valid),
+    .dec_held_valid(dec_held_valid),
     .full_fire_burst(full_fire_burst),
-    .dec_fire_burst(dec_fire_burst)
+    .dec_fire_burst(dec_fire_burst),
+    .full_held_burst(full_held_burst),
+    .dec_held_burst(dec_held_burst)
 );
 `endif

@@ -70,9 +70,26 @@ module fme_window
   slot_t head_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // picture beat, entered one cycle after it is taken
+  logic pic_valid_q;
+  logic pic_ready_q;
+  logic [SLOT_W-1:0] pic_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pic_valid_q <= 1'b0;
+      pic_ready_q <= 1'b0;
+      pic_slot_q  <= '0;
+    end else begin
+      pic_valid_q <= job_win_pic_valid;
+      pic_ready_q <= job_win_pic_ready;
+      pic_slot_q  <= job_win_pic_slot;
+    end
+  end
+
   assign queue_count = tail_seq_q - head_seq_q;
-  assign job_win_pic_ready = (queue_count < seq_t'(QUEUE_DEPTH));
-  assign queue_push = job_win_pic_valid && job_win_pic_ready;
+  assign queue_push = pic_valid_q && pic_ready_q;
+  assign job_win_pic_ready = (queue_count + seq_t'(queue_push) < seq_t'(QUEUE_DEPTH));
 
   assign head_valid = (head_seq_q != tail_seq_q);
   assign head_cfg = job_slot_cfg[queue_slot_q[head_seq_q[QUEUE_INDEX_W-1:0]]];
@@ -97,10 +114,10 @@ module fme_window
         end
       end
       if (queue_push) begin
-        queue_slot_q[tail_seq_q[QUEUE_INDEX_W-1:0]] <= job_win_pic_slot;
+        queue_slot_q[tail_seq_q[QUEUE_INDEX_W-1:0]] <= pic_slot_q;
         queue_dep_ended_q[tail_seq_q[QUEUE_INDEX_W-1:0]] <=
-            job_slot_state[job_slot_cfg[job_win_pic_slot].dep_slot].ended ||
-            !job_slot_state[job_slot_cfg[job_win_pic_slot].dep_slot].busy;
+            job_slot_state[job_slot_cfg[pic_slot_q].dep_slot].ended ||
+            !job_slot_state[job_slot_cfg[pic_slot_q].dep_slot].busy;
         tail_seq_q <= tail_seq_q + 1'b1;
       end
     end
@@ -259,6 +276,8 @@ module fme_window
   // full-resolution client
   logic full_fire;
   fill_burst_t full_fire_burst;
+  logic [ARB_ENTRIES-1:0] full_held_valid;
+  fill_burst_t [ARB_ENTRIES-1:0] full_held_burst;
   logic [REF_COUNT-1:0] full_push_valid;
   full_write_t full_push;
   logic [REF_COUNT-1:0] full_discard;
@@ -281,8 +300,10 @@ module fme_window
       .arb_out_valid(win_rd_full_req_valid),
       .arb_out_ready(win_rd_full_req_ready),
       .arb_out_req(win_rd_full_req),
-      .arb_out_fire(full_fire),
-      .arb_out_burst(full_fire_burst)
+      .arb_fire(full_fire),
+      .arb_fire_burst(full_fire_burst),
+      .arb_held_valid(full_held_valid),
+      .arb_held_burst(full_held_burst)
   );
 
   fme_window_full_land #(
@@ -305,6 +326,8 @@ module fme_window
   // decimated and co-located client
   logic dec_fire;
   fill_burst_t dec_fire_burst;
+  logic [ARB_ENTRIES-1:0] dec_held_valid;
+  fill_burst_t [ARB_ENTRIES-1:0] dec_held_burst;
   logic [REF_COUNT-1:0] dec_tile_valid;
   logic [REF_COUNT-1:0] dec_tile_room;
   logic dec_err_valid;
@@ -323,8 +346,10 @@ module fme_window
       .arb_out_valid(win_rd_dec_req_valid),
       .arb_out_ready(win_rd_dec_req_ready),
       .arb_out_req(win_rd_dec_req),
-      .arb_out_fire(dec_fire),
-      .arb_out_burst(dec_fire_burst)
+      .arb_fire(dec_fire),
+      .arb_fire_burst(dec_fire_burst),
+      .arb_held_valid(dec_held_valid),
+      .arb_held_burst(dec_held_burst)
   );
 
   fme_window_dec_land u_dec_land (
@@ -394,6 +419,34 @@ module fme_window
   assign win_me_full_req_ready = !(|full_read_hold);
   assign win_me_dec_req_ready  = !(|dec_read_hold);
 
+  // Read requests go straight into flops at the port, with the ready they met, and
+  // the clamp and bank addresses of the first pipeline cycle are computed from these.
+  // The latency from the cycle a request is taken stays three cycles.
+  logic full_req_valid_q;
+  logic full_req_ready_q;
+  win_full_req_t full_req_q;
+  logic dec_req_valid_q;
+  logic dec_req_ready_q;
+  win_dec_req_t dec_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_req_valid_q <= 1'b0;
+      full_req_ready_q <= 1'b0;
+      full_req_q <= '0;
+      dec_req_valid_q <= 1'b0;
+      dec_req_ready_q <= 1'b0;
+      dec_req_q <= '0;
+    end else begin
+      full_req_valid_q <= me_win_full_req_valid;
+      full_req_ready_q <= win_me_full_req_ready;
+      full_req_q <= me_win_full_req;
+      dec_req_valid_q <= me_win_dec_req_valid;
+      dec_req_ready_q <= win_me_dec_req_ready;
+      dec_req_q <= me_win_dec_req;
+    end
+  end
+
   fme_window_full_read #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_full_read (
@@ -401,8 +454,8 @@ module fme_window
       .rst_n(rst_n),
       .pic_width(head_width_q),
       .pic_height(head_height_q),
-      .me_win_full_req_valid(me_win_full_req_valid && win_me_full_req_ready),
-      .me_win_full_req(me_win_full_req),
+      .me_win_full_req_valid(full_req_valid_q && full_req_ready_q),
+      .me_win_full_req(full_req_q),
       .read_en(full_read_en),
       .read_addr(full_read_addr),
       .read_data(full_read_data),
@@ -414,8 +467,8 @@ module fme_window
       .rst_n(rst_n),
       .pic_width(head_width_q),
       .pic_height(head_height_q),
-      .me_win_dec_req_valid(me_win_dec_req_valid && win_me_dec_req_ready),
-      .me_win_dec_req(me_win_dec_req),
+      .me_win_dec_req_valid(dec_req_valid_q && dec_req_ready_q),
+      .me_win_dec_req(dec_req_q),
       .read_en(dec_read_en),
       .read_addr(dec_read_addr),
       .read_data(dec_read_data),
@@ -556,6 +609,9 @@ module fme_window
         slot_queued[queue_slot_q[entry]] = 1'b1;
       end
     end
+    if (queue_push) begin
+      slot_queued[pic_slot_q] = 1'b1;
+    end
   end
 
   // The burst slot is taken from the head of each landing queue, because a burst ends in
@@ -578,6 +634,8 @@ module fme_window
 
   // A raised request is never withdrawn, so it is issued even after the head has left its
   // picture. Its slot is held from the raise on, because the slot may leave the queue first.
+  // An arbiter keeps a request in its entries until the cycle after the transfer, when
+  // the fire starts its count of bursts in flight.
   logic [SLOT_COUNT-1:0] slot_held;
 
   always_comb begin
@@ -592,11 +650,13 @@ module fme_window
         slot_held[dec_walk_burst[client].slot] = 1'b1;
       end
     end
-    if (win_rd_full_req_valid) begin
-      slot_held[full_fire_burst.slot] = 1'b1;
-    end
-    if (win_rd_dec_req_valid) begin
-      slot_held[dec_fire_burst.slot] = 1'b1;
+    for (int entry = 0; entry < ARB_ENTRIES; entry++) begin
+      if (full_held_valid[entry]) begin
+        slot_held[full_held_burst[entry].slot] = 1'b1;
+      end
+      if (dec_held_valid[entry]) begin
+        slot_held[dec_held_burst[entry].slot] = 1'b1;
+      end
     end
   end
 

@@ -31,82 +31,81 @@ module fme_window_dec_read
 
   localparam slot_table_t SLOT_TABLE = build_slot_table();
 
+  // picture edges, a cycle behind the head, which is loaded well before its first read
+  logic signed [D_W-1:0] last_col_q;
+  logic signed [D_W-1:0] last_row_q;
+  logic [5:0] last_ring_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_col_q <= '0;
+      last_row_q <= '0;
+      last_ring_row_q <= '0;
+    end else begin
+      last_col_q <= D_W'(pic_width >> 2) - 1'b1;
+      last_row_q <= D_W'(pic_height >> 2) - 1'b1;
+      last_ring_row_q <= {SLOT_TABLE[(D_W - 1)'((pic_height >> 2) - 1'b1) >> 4],
+                          4'((pic_height >> 2) - 1'b1)};
+    end
+  end
+
   // stage 1: clamped request
-  logic s1_valid_q;
-  logic s1_ref_q;
-  logic [D_W-2:0] s1_col_q;
-  logic [DEC_BANK_W-1:0] s1_group_q;
-  logic [1:0] s1_sub_q;
-  logic [4:0] s1_top_q;
-  logic [4:0] s1_bottom_q;
+  logic s1_valid;
+  logic s1_ref;
+  logic [D_W-2:0] s1_col;
+  logic [DEC_BANK_W-1:0] s1_group;
+  logic [1:0] s1_sub;
+  logic [4:0] s1_top;
+  logic [4:0] s1_bottom;
 
   logic signed [D_W-1:0] req_x;
   logic signed [D_W-1:0] req_y;
-  logic signed [D_W-1:0] req_last_col;
-  logic signed [D_W-1:0] req_last_row;
-  logic [D_W-2:0] req_x_clamped;
   logic [D_W-2:0] req_y_clamped;
   logic [D_W-1:0] req_below;
   logic [5:0] req_ring_row;
 
   assign req_x = me_win_dec_req.x;
   assign req_y = me_win_dec_req.y;
-  assign req_last_col = D_W'(pic_width >> 2) - 1'b1;
-  assign req_last_row = D_W'(pic_height >> 2) - 1'b1;
 
+  // the ring row of y is looked up while y is compared with the picture
   always_comb begin
-    req_x_clamped = req_x[D_W-2:0];
+    s1_valid = me_win_dec_req_valid;
+    s1_ref = me_win_dec_req.ref_sel;
+    s1_col = req_x[D_W-2:0];
     if (req_x < 0) begin
-      req_x_clamped = '0;
-    end else if (req_x > req_last_col) begin
-      req_x_clamped = req_last_col[D_W-2:0];
+      s1_col = '0;
+    end else if (req_x > last_col_q) begin
+      s1_col = last_col_q[D_W-2:0];
     end
     req_y_clamped = req_y[D_W-2:0];
+    req_ring_row = {SLOT_TABLE[req_y[D_W-2:4]], req_y[3:0]};
     if (req_y < 0) begin
       req_y_clamped = '0;
-    end else if (req_y > req_last_row) begin
-      req_y_clamped = req_last_row[D_W-2:0];
+      req_ring_row  = '0;
+    end else if (req_y > last_row_q) begin
+      req_y_clamped = last_row_q[D_W-2:0];
+      req_ring_row  = last_ring_row_q;
     end
-  end
-
-  assign req_below = D_W'(req_last_row) - D_W'(req_y_clamped);
-  assign req_ring_row = {SLOT_TABLE[req_y_clamped[D_W-2:4]], req_y_clamped[3:0]};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_ref_q <= 1'b0;
-      s1_col_q <= '0;
-      s1_group_q <= '0;
-      s1_sub_q <= '0;
-      s1_top_q <= '0;
-      s1_bottom_q <= '0;
-    end else begin
-      s1_valid_q <= me_win_dec_req_valid;
-      if (me_win_dec_req_valid) begin
-        s1_ref_q <= me_win_dec_req.ref_sel;
-        s1_col_q <= req_x_clamped;
-        s1_group_q <= req_ring_row[5:2];
-        s1_sub_q <= req_ring_row[1:0];
-        s1_top_q <= (req_y >= 0) ? '0 :
-            (req_y < -D_W'(DEC_COLUMN_SAMPLES)) ? 5'(DEC_COLUMN_SAMPLES) : 5'(-req_y);
-        s1_bottom_q <= (req_below > D_W'(31)) ? 5'd31 : 5'(req_below);
-      end
-    end
+    req_below = D_W'(last_row_q) - D_W'(req_y_clamped);
+    s1_group = req_ring_row[5:2];
+    s1_sub = req_ring_row[1:0];
+    s1_top = (req_y >= 0) ? '0 :
+        (req_y < -D_W'(DEC_COLUMN_SAMPLES)) ? 5'(DEC_COLUMN_SAMPLES) : 5'(-req_y);
+    s1_bottom = (req_below > D_W'(31)) ? 5'd31 : 5'(req_below);
   end
 
   // stage 1: every group from the first one, all at one column address
   for (genvar bank = 0; bank < DEC_BANKS; bank++) begin : g_bank
     logic [DEC_BANK_W:0] distance;
-    assign distance = (5'(bank) >= 5'(s1_group_q)) ? 5'(bank) - 5'(s1_group_q) :
-        5'(bank) + 5'(DEC_BANKS) - 5'(s1_group_q);
+    assign distance = (5'(bank) >= 5'(s1_group)) ? 5'(bank) - 5'(s1_group) :
+        5'(bank) + 5'(DEC_BANKS) - 5'(s1_group);
     for (genvar ref_index = 0; ref_index < REF_COUNT; ref_index++) begin : g_ref
-      assign read_en[ref_index][bank] = s1_valid_q && (s1_ref_q == ref_index[0]) &&
+      assign read_en[ref_index][bank] = s1_valid && (s1_ref == ref_index[0]) &&
           (distance < 5'(DEC_READ_GROUPS));
     end
   end
 
-  assign read_addr = DEC_ADDR_W'(s1_col_q >> 2);
+  assign read_addr = DEC_ADDR_W'(s1_col >> 2);
 
   logic s2_valid_q;
   logic s2_ref_q;
@@ -120,7 +119,7 @@ module fme_window_dec_read
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid;
     end
   end
 
@@ -132,17 +131,17 @@ module fme_window_dec_read
       s2_col_q <= '0;
       s2_top_q <= '0;
       s2_bottom_q <= '0;
-    end else if (s1_valid_q) begin
-      s2_ref_q <= s1_ref_q;
+    end else if (s1_valid) begin
+      s2_ref_q <= s1_ref;
       for (int slot = 0; slot < DEC_READ_GROUPS; slot++) begin
-        s2_slot_bank_q[slot] <= (5'(s1_group_q) + 5'(slot) >= 5'(DEC_BANKS)) ?
-            DEC_BANK_W'(5'(s1_group_q) + 5'(slot) - 5'(DEC_BANKS)) :
-            DEC_BANK_W'(5'(s1_group_q) + 5'(slot));
+        s2_slot_bank_q[slot] <= (5'(s1_group) + 5'(slot) >= 5'(DEC_BANKS)) ?
+            DEC_BANK_W'(5'(s1_group) + 5'(slot) - 5'(DEC_BANKS)) :
+            DEC_BANK_W'(5'(s1_group) + 5'(slot));
       end
-      s2_sub_q <= s1_sub_q;
-      s2_col_q <= s1_col_q[1:0];
-      s2_top_q <= s1_top_q;
-      s2_bottom_q <= s1_bottom_q;
+      s2_sub_q <= s1_sub;
+      s2_col_q <= s1_col[1:0];
+      s2_top_q <= s1_top;
+      s2_bottom_q <= s1_bottom;
     end
   end
 

@@ -34,13 +34,59 @@ module fme_window_full_read
 
   localparam row_table_t ROW_TABLE = build_row_table();
 
+  // slots whose word lies in the row, for the first word of a read
+  function automatic logic [FULL_BANKS-1:0] slots_in_row(logic signed [X_W-5:0] word);
+    logic [FULL_BANKS-1:0] fits;
+    for (int slot = 0; slot < FULL_BANKS; slot++) begin
+      fits[slot] = (word >= -(X_W - 4)'(slot)) && (word < (X_W - 4)'(FULL_WORDS - slot));
+    end
+    return fits;
+  endfunction
+
+  localparam logic signed [X_W-1:0] LEFT_X = -X_W'(FULL_LEFT_REACH);
+  localparam logic [FULL_BANKS-1:0] LEFT_FITS = slots_in_row(LEFT_X[X_W-1:4]);
+
+  // picture edges, a cycle behind the head, which is loaded well before its first read
+  logic signed [X_W-1:0] last_col_q;
+  logic signed [X_W-1:0] last_row_q;
+  logic [FULL_ADDR_W-1:0] last_row_base_q;
+  logic [1:0] last_row_low_q;
+  logic [FULL_BANKS-1:0] last_col_fits_q;
+  logic signed [X_W-1:0] last_col;
+
+  assign last_col = X_W'(pic_width) - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_col_q <= '0;
+      last_row_q <= '0;
+      last_row_base_q <= '0;
+      last_row_low_q <= '0;
+      last_col_fits_q <= '0;
+    end else begin
+      last_col_q <= last_col;
+      last_col_fits_q <= slots_in_row(last_col[X_W-1:4]);
+      last_row_q <= X_W'(pic_height) - 1'b1;
+      last_row_base_q <= ROW_TABLE[PIC_DIM_W'(pic_height - 1'b1) >> 3] +
+          FULL_ADDR_W'(3'(pic_height - 1'b1)) * FULL_ADDR_W'(BANK_WORDS);
+      last_row_low_q <= 2'(pic_height - 1'b1);
+    end
+  end
+
   // stage 1: clamped request
-  logic s1_valid_q;
-  logic s1_ref_q;
-  logic signed [X_W-1:0] s1_x_q;
-  logic [1:0] s1_row_low_q;
-  logic [FULL_ADDR_W-1:0] s1_row_base_q;
-  logic [PIC_DIM_W-1:0] s1_last_col_q;
+  logic s1_valid;
+  logic s1_ref;
+  logic signed [X_W-1:0] s1_x;
+  logic [1:0] s1_row_low;
+  logic [FULL_ADDR_W-1:0] s1_row_base;
+  logic [PIC_DIM_W-1:0] s1_last_col;
+  logic [FULL_BANKS-1:0] s1_fits;
+  logic x_left;
+  logic x_right;
+
+  logic signed [X_W-1:0] req_x;
+  logic signed [X_W-1:0] req_y;
+  logic [FULL_ADDR_W-1:0] req_row_base;
 
   // stage 2: alignment
   logic s2_valid_q;
@@ -53,53 +99,41 @@ module fme_window_full_read
   logic [2:0] s2_right_slot_q;
   logic [3:0] s2_right_sample_q;
 
-  logic signed [X_W-1:0] req_x;
-  logic signed [X_W-1:0] req_y;
-  logic signed [X_W-1:0] req_last_col;
-  logic signed [X_W-1:0] req_last_row;
-  logic signed [X_W-1:0] req_x_clamped;
-  logic [PIC_DIM_W-1:0] req_y_clamped;
-
-  // clamp x to the span that gives the same row, and y to the picture
+  // The row base of y is looked up while y is compared with the picture, and the
+  // clamp then picks it, zero or the last row's base, to keep the table off the
+  // compare's path.
   assign req_x = me_win_full_req.x;
   assign req_y = me_win_full_req.y;
-  assign req_last_col = X_W'(pic_width) - 1'b1;
-  assign req_last_row = X_W'(pic_height) - 1'b1;
+  assign req_row_base = ROW_TABLE[req_y[PIC_DIM_W-1:3]] +
+      FULL_ADDR_W'(req_y[2:0]) * FULL_ADDR_W'(BANK_WORDS);
+
+  // The slots in the row are found for each clamp of x beside the compares, which then
+  // pick one set, to keep the word sums off the path to the rings' drains.
+  assign x_left  = (req_x < LEFT_X);
+  assign x_right = !x_left && (req_x > last_col_q);
 
   always_comb begin
-    req_x_clamped = req_x;
-    if (req_x < -X_W'(FULL_LEFT_REACH)) begin
-      req_x_clamped = -X_W'(FULL_LEFT_REACH);
-    end else if (req_x > req_last_col) begin
-      req_x_clamped = req_last_col;
+    s1_valid = me_win_full_req_valid;
+    s1_ref = me_win_full_req.ref_sel;
+    s1_x = req_x;
+    s1_fits = slots_in_row(req_x[X_W-1:4]);
+    if (x_left) begin
+      s1_x = LEFT_X;
+      s1_fits = LEFT_FITS;
+    end else if (x_right) begin
+      s1_x = last_col_q;
+      s1_fits = last_col_fits_q;
     end
-    req_y_clamped = req_y[PIC_DIM_W-1:0];
+    s1_row_low = req_y[1:0];
+    s1_row_base = req_row_base;
     if (req_y < 0) begin
-      req_y_clamped = '0;
-    end else if (req_y > req_last_row) begin
-      req_y_clamped = req_last_row[PIC_DIM_W-1:0];
+      s1_row_low  = '0;
+      s1_row_base = '0;
+    end else if (req_y > last_row_q) begin
+      s1_row_low  = last_row_low_q;
+      s1_row_base = last_row_base_q;
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_ref_q <= 1'b0;
-      s1_x_q <= '0;
-      s1_row_low_q <= '0;
-      s1_row_base_q <= '0;
-      s1_last_col_q <= '0;
-    end else begin
-      s1_valid_q <= me_win_full_req_valid;
-      if (me_win_full_req_valid) begin
-        s1_ref_q <= me_win_full_req.ref_sel;
-        s1_x_q <= req_x_clamped;
-        s1_row_low_q <= req_y_clamped[1:0];
-        s1_row_base_q <= ROW_TABLE[req_y_clamped[PIC_DIM_W-1:3]] +
-            FULL_ADDR_W'(req_y_clamped[2:0]) * FULL_ADDR_W'(BANK_WORDS);
-        s1_last_col_q <= req_last_col[PIC_DIM_W-1:0];
-      end
-    end
+    s1_last_col = last_col_q[PIC_DIM_W-1:0];
   end
 
   // stage 1: bank addresses
@@ -110,26 +144,24 @@ module fme_window_full_read
   logic signed [X_W-1:0] s1_right_limit;
   logic signed [X_W-5:0] s1_right_slot;
 
-  assign s1_word = s1_x_q[X_W-1:4];
-  assign s1_addr_base = s1_row_base_q + FULL_ADDR_W'(signed'(s1_word[X_W-5:3]));
+  assign s1_word = s1_x[X_W-1:4];
+  assign s1_addr_base = s1_row_base + FULL_ADDR_W'(signed'(s1_word[X_W-5:3]));
   assign s1_addr_next = s1_addr_base + 1'b1;
-  assign s1_rotate = s1_word[2:0] + {s1_row_low_q[1:0], 1'b0};
-  assign s1_right_limit = X_W'(s1_last_col_q) - s1_x_q;
-  assign s1_right_slot = (X_W - 4)'(s1_last_col_q >> 4) - s1_word;
+  assign s1_rotate = s1_word[2:0] + {s1_row_low[1:0], 1'b0};
+  assign s1_right_limit = X_W'(s1_last_col) - s1_x;
+  assign s1_right_slot = (X_W - 4)'(s1_last_col >> 4) - s1_word;
 
   for (genvar bank = 0; bank < FULL_BANKS; bank++) begin : g_bank
     logic [FULL_BANK_W-1:0] slot;
-    logic signed [X_W-5:0] word;
     logic in_row;
 
     assign slot = FULL_BANK_W'(bank) - s1_rotate;
-    assign word = s1_word + (X_W - 4)'(slot);
-    assign in_row = (word >= 0) && (word < (X_W - 4)'(FULL_WORDS));
+    assign in_row = s1_fits[slot];
     assign read_addr[bank] = ({1'b0, s1_word[2:0]} + {1'b0, slot} >= 4'd8) ? s1_addr_next :
         s1_addr_base;
 
     for (genvar ref_index = 0; ref_index < REF_COUNT; ref_index++) begin : g_ref
-      assign read_en[ref_index][bank] = s1_valid_q && (s1_ref_q == ref_index[0]) &&
+      assign read_en[ref_index][bank] = s1_valid && (s1_ref == ref_index[0]) &&
           (slot < FULL_BANK_W'(FULL_READ_WORDS)) && in_row;
     end
   end
@@ -138,7 +170,7 @@ module fme_window_full_read
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid;
     end
   end
 
@@ -152,15 +184,15 @@ module fme_window_full_read
       s2_left_slot_q <= '0;
       s2_right_slot_q <= '0;
       s2_right_sample_q <= '0;
-    end else if (s1_valid_q) begin
-      s2_ref_q <= s1_ref_q;
+    end else if (s1_valid) begin
+      s2_ref_q <= s1_ref;
       s2_rotate_q <= s1_rotate;
-      s2_offset_q <= s1_x_q[3:0];
-      s2_left_count_q <= (s1_x_q < 0) ? 7'(-s1_x_q) : '0;
+      s2_offset_q <= s1_x[3:0];
+      s2_left_count_q <= (s1_x < 0) ? 7'(-s1_x) : '0;
       s2_right_limit_q <= (s1_right_limit > X_W'(127)) ? 7'd127 : 7'(s1_right_limit);
       s2_left_slot_q <= 3'(-s1_word);
       s2_right_slot_q <= (s1_right_slot > (X_W - 4)'(7)) ? 3'd7 : 3'(s1_right_slot);
-      s2_right_sample_q <= s1_last_col_q[3:0];
+      s2_right_sample_q <= s1_last_col[3:0];
     end
   end
 

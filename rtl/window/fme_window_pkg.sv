@@ -50,6 +50,9 @@ package fme_window_pkg;
   localparam int DEC_DRAIN_WAIT =
       (RANGE_Y_MAX / 8 + 1) * (2 * (DEC_TILE / 2 - 1) + DEC_TILE) + 1;
 
+  // request entries of each read client's arbiter
+  localparam int ARB_ENTRIES = 2;
+
   // fill order reach, in CTU columns either side
   localparam int FULL_GATE_REACH = 3;
   localparam int DEC_GATE_REACH = 2;

@@ -62,16 +62,21 @@ module fme_window_walker
   logic [UNIT_W-1:0] walk_unit_limit_q;
   logic [ROW_WORDS_W-1:0] walk_row_words_q;
   axi_addr_t walk_row_stride_q;
+  axi_addr_t walk_wrap_stride_q;
   logic walk_dep_q;
   logic [SLOT_W-1:0] walk_dep_slot_q;
 
   // step and item
   coord_t walk_step_q;
   coord_t walk_col_q;
+  logic walk_first_step_q;
+  logic walk_last_step_q;
+  logic walk_last_col_q;
   logic [UNIT_W-1:0] walk_step_first_q;
   logic [UNIT_W-1:0] walk_step_end_q;
   logic [5:0] walk_step_pos_q;
   axi_addr_t walk_step_addr_q;
+  axi_addr_t walk_step_inc_q;
   logic [CTU_COUNT_W-1:0] walk_step_index_q;
   logic [CTU_COUNT_W-1:0] walk_gate_base_q;
   logic [CTU_COUNT_W-1:0] walk_gate_thresh_q;
@@ -83,7 +88,7 @@ module fme_window_walker
   logic [UNIT_W-1:0] walk_unit_q;
   logic [UNIT_W-1:0] walk_unit_end_q;
   logic [5:0] walk_pos_q;
-  axi_addr_t walk_row_addr_q;
+  axi_addr_t walk_burst_addr_q;
   logic [CTU_COUNT_W-1:0] walk_row_index_q;
   logic walk_req_valid_q;
   rd_req_t walk_req_q;
@@ -109,14 +114,12 @@ module fme_window_walker
   logic walk_dep_ok;
   logic walk_credit_ok;
   logic walk_last_unit;
-  logic walk_last_col;
-  logic walk_last_step;
   logic walk_raise;
   logic walk_abandon;
   logic [CTU_COUNT_W-1:0] walk_tile_index;
   logic [CTU_COUNT_W-1:0] walk_reach_col;
   logic [CTU_COUNT_W-1:0] prev_reach_col;
-  axi_addr_t walk_burst_addr;
+  axi_addr_t walk_item_addr;
   logic [ROW_WORDS_W-1:0] walk_words_left;
   logic [6:0] walk_step_pos_sum;
   logic [5:0] walk_step_pos_next;
@@ -125,8 +128,6 @@ module fme_window_walker
   assign walk_has_pic = (walk_seq_q != tail_seq);
   assign walk_behind = seq_before(walk_seq_q, head_seq);
   assign walk_last_unit = (walk_unit_q + 1'b1 == walk_unit_end_q);
-  assign walk_last_col = (walk_col_q + 1'b1 == walk_cols_q);
-  assign walk_last_step = (walk_step_q + 1'b1 == walk_rows_q);
   assign walk_credit_ok = (credit_q >= CreditWidth'(CREDIT_COST));
   assign walk_abandon = walk_behind &&
       ((walk_state_q == WALK_GATE) || ((walk_state_q == WALK_BURST) && !walk_req_valid_q));
@@ -157,17 +158,19 @@ module fme_window_walker
     end
   end
 
-  // burst address
+  // Burst addresses take two cycles. The first burst of an item is computed while
+  // the item waits at its gate, and each later one is a single step from the one before,
+  // so a raise only copies a register.
   always_comb begin
-    walk_burst_addr = walk_row_addr_q + (axi_addr_t'(walk_col_q) << COL_SHIFT);
+    walk_item_addr = walk_step_addr_q + (axi_addr_t'(walk_col_q) << COL_SHIFT);
     if (!DECIMATED) begin
-      walk_burst_addr = walk_burst_addr + (axi_addr_t'(walk_unit_q[3:0]) << 9);
+      walk_item_addr = walk_item_addr + (axi_addr_t'(walk_step_first_q[3:0]) << 9);
     end
   end
 
   // ring position of the next step, both advances below one ring
   assign walk_step_pos_sum = 7'(walk_step_pos_q) +
-      ((walk_step_q == '0) ? 7'(UNIT_FIRST_END % RING_UNITS) : 7'(UNIT_STEP % RING_UNITS));
+      (walk_first_step_q ? 7'(UNIT_FIRST_END % RING_UNITS) : 7'(UNIT_STEP % RING_UNITS));
   assign walk_step_pos_next = (walk_step_pos_sum >= 7'(RING_UNITS)) ?
       6'(walk_step_pos_sum - 7'(RING_UNITS)) : walk_step_pos_sum[5:0];
 
@@ -185,14 +188,19 @@ module fme_window_walker
       walk_unit_limit_q <= '0;
       walk_row_words_q <= '0;
       walk_row_stride_q <= '0;
+      walk_wrap_stride_q <= '0;
       walk_dep_q <= 1'b0;
       walk_dep_slot_q <= '0;
       walk_step_q <= '0;
       walk_col_q <= '0;
+      walk_first_step_q <= 1'b0;
+      walk_last_step_q <= 1'b0;
+      walk_last_col_q <= 1'b0;
       walk_step_first_q <= '0;
       walk_step_end_q <= '0;
       walk_step_pos_q <= '0;
       walk_step_addr_q <= '0;
+      walk_step_inc_q <= '0;
       walk_step_index_q <= '0;
       walk_gate_base_q <= '0;
       walk_gate_thresh_q <= '0;
@@ -202,7 +210,7 @@ module fme_window_walker
       walk_unit_q <= '0;
       walk_unit_end_q <= '0;
       walk_pos_q <= '0;
-      walk_row_addr_q <= '0;
+      walk_burst_addr_q <= '0;
       walk_row_index_q <= '0;
       walk_req_valid_q <= 1'b0;
       walk_req_q <= '0;
@@ -239,15 +247,21 @@ module fme_window_walker
           walk_row_words_q <= ROW_WORDS_W'(walk_cfg.cfg.width >> 4) +
               ROW_WORDS_W'(walk_cfg.cfg.width[3:0] != '0);
           walk_row_stride_q <= axi_addr_t'(walk_cfg.ctu_cols) << COL_SHIFT;
+          walk_wrap_stride_q <= DECIMATED ? axi_addr_t'(walk_cfg.ctu_cols) << COL_SHIFT :
+              (axi_addr_t'(walk_cfg.ctu_cols) << COL_SHIFT) - (axi_addr_t'(15) << 9);
           walk_dep_q <= DECIMATED && walk_cfg.dep_valid && walk_cfg.dep_ref_dec[REF_INDEX];
           walk_dep_slot_q <= walk_cfg.dep_slot;
           walk_step_q <= '0;
           walk_col_q <= '0;
+          walk_first_step_q <= 1'b1;
+          walk_last_step_q <= (walk_cfg.ctu_rows == coord_t'(1));
+          walk_last_col_q <= (walk_cfg.ctu_cols == coord_t'(1));
           walk_step_first_q <= '0;
           walk_step_end_q <= UNIT_W'(UNIT_FIRST_END);
           walk_step_pos_q <= '0;
           walk_step_addr_q <= DECIMATED ? walk_cfg.ref_dec_addr[REF_INDEX] :
               walk_cfg.ref_luma_addr[REF_INDEX];
+          walk_step_inc_q <= axi_addr_t'(walk_cfg.ctu_cols) << (COL_SHIFT + 1);
           walk_step_index_q <= '0;
           walk_gate_base_q <= '0;
           if (walk_cfg.ref_use[REF_INDEX] && !walk_behind) begin
@@ -264,11 +278,10 @@ module fme_window_walker
           walk_unit_end_q <= (walk_step_end_q < walk_unit_limit_q) ? walk_step_end_q :
               walk_unit_limit_q;
           walk_pos_q <= walk_step_pos_q;
-          walk_row_addr_q <= walk_step_addr_q;
           walk_row_index_q <= walk_step_index_q;
           walk_words_q <= (walk_words_left > ROW_WORDS_W'(CTU_WORDS)) ? 3'(CTU_WORDS) :
               walk_words_left[2:0];
-          if (walk_step_q == '0) begin
+          if (walk_first_step_q) begin
             walk_gate_free_q <= !prev_active_q || (walk_col_q >= prev_cols_q);
             walk_gate_seq_q <= prev_seq_q;
             walk_gate_thresh_q <= prev_row_start_q + prev_reach_col;
@@ -285,6 +298,7 @@ module fme_window_walker
         end
 
         WALK_GATE: begin
+          walk_burst_addr_q <= walk_item_addr;
           if (walk_abandon) begin
             prev_active_q <= 1'b0;
             walk_seq_q <= walk_seq_q + 1'b1;
@@ -301,7 +315,7 @@ module fme_window_walker
             walk_state_q <= WALK_IDLE;
           end else if (walk_raise) begin
             walk_req_valid_q <= 1'b1;
-            walk_req_q.addr <= walk_burst_addr;
+            walk_req_q.addr <= walk_burst_addr_q;
             walk_req_q.len <= BURST_LEN_W'(BURST_BEATS_MAX - 1);
             walk_burst_q <= '{
                 slot: walk_slot_q,
@@ -319,7 +333,9 @@ module fme_window_walker
             walk_pos_q <= (walk_pos_q == 6'(RING_UNITS - 1)) ? '0 : walk_pos_q + 1'b1;
             walk_row_index_q <= walk_row_index_q + CTU_COUNT_W'(walk_cols_q);
             if (DECIMATED || (walk_unit_q[3:0] == 4'hf)) begin
-              walk_row_addr_q <= walk_row_addr_q + walk_row_stride_q;
+              walk_burst_addr_q <= walk_burst_addr_q + walk_wrap_stride_q;
+            end else begin
+              walk_burst_addr_q <= walk_burst_addr_q + (axi_addr_t'(1) << 9);
             end
             if (walk_last_unit) begin
               walk_state_q <= WALK_NEXT;
@@ -329,20 +345,24 @@ module fme_window_walker
 
         WALK_NEXT: begin
           done_pos_q <= '{valid: 1'b1, seq: walk_seq_q, step: walk_step_q, col: walk_col_q};
-          if (!walk_last_col) begin
-            walk_col_q   <= walk_col_q + 1'b1;
+          if (!walk_last_col_q) begin
+            walk_col_q <= walk_col_q + 1'b1;
+            walk_last_col_q <= (CTU_COUNT_W'(walk_col_q) + CTU_COUNT_W'(2) == CTU_COUNT_W'(walk_cols_q));
             walk_state_q <= WALK_ITEM;
-          end else if (!walk_last_step) begin
+          end else if (!walk_last_step_q) begin
             walk_col_q <= '0;
             walk_step_q <= walk_step_q + 1'b1;
+            walk_first_step_q <= 1'b0;
+            walk_last_step_q <= (CTU_COUNT_W'(walk_step_q) + CTU_COUNT_W'(2) == CTU_COUNT_W'(walk_rows_q));
+            walk_last_col_q <= (walk_cols_q == coord_t'(1));
             walk_step_first_q <= walk_step_end_q;
             walk_step_end_q <= walk_step_end_q + UNIT_W'(UNIT_STEP);
             walk_step_pos_q <= walk_step_pos_next;
-            if (walk_step_q == '0) begin
-              walk_step_addr_q  <= walk_step_addr_q + (walk_row_stride_q << 1);
+            walk_step_addr_q <= walk_step_addr_q + walk_step_inc_q;
+            walk_step_inc_q <= walk_row_stride_q;
+            if (walk_first_step_q) begin
               walk_step_index_q <= walk_step_index_q + (CTU_COUNT_W'(walk_cols_q) << 1);
             end else begin
-              walk_step_addr_q  <= walk_step_addr_q + walk_row_stride_q;
               walk_step_index_q <= walk_step_index_q + CTU_COUNT_W'(walk_cols_q);
               walk_gate_base_q  <= walk_gate_base_q + CTU_COUNT_W'(walk_cols_q);
             end
