@@ -8,11 +8,14 @@ Top-level cases live in ``dv/tests/cases`` and run in ``make test`` at the
 large and small builds, with expected results from the reference model. Unit
 testbenches run in ``make test`` through ``dv/unit``. Cover points are
 ``cover property`` statements in ``rtl/checkers/fme_cover_points.sv``, bound
-to the top level and connected to the ports of the units, and the same-cycle
-points in ``rtl/checkers/fme_cover_timing.sv``. ``make coverage`` counts them
-in its own top-level runs at both builds (see the code coverage manual) and
-fails when a point of the table below is not hit at a build it names, unless
-the point is listed under known gaps.
+to the top level and connected to the ports of the units, the same-cycle
+points in ``rtl/checkers/fme_cover_timing.sv``, and the three reachability
+points of the job checker in ``rtl/checkers/fme_job_checker.sv``.
+``make coverage`` counts them in its own top-level runs at both builds, which
+take every case of ``make test`` and every same-cycle case from
+``dv/Makefile`` (see the code coverage manual), and fails when a point of the
+table below is not hit at a build it names, unless the point is listed under
+known gaps.
 
 Features and tests
 ------------------
@@ -49,7 +52,20 @@ entry, decimated tile or record                  datapath (record writer),
                                                  large-random-22,
                                                  small-random-26
 predecessor failed (DEPENDENCY)                  read_error_dependent, regs  ``cov_status_dependency``
-failed output two pictures back (DEPENDENCY)     regs                        none
+failed output two pictures back (DEPENDENCY)     write_error_dependency,     ``job_dependency_two_back_c``
+                                                 regs
+write error and read error in one picture        write_error_read_error      ``cov_status_read_error``,
+                                                                             ``cov_write_error``
+write error in a picture that is then aborted,   write_error_abort           ``cov_status_aborted``,
+and its successor ending with DEPENDENCY                                     ``cov_write_error``
+write error with successors that search its      write_error_dependency      ``cov_status_dependency``,
+output, one of them failing a write of its own                               ``cov_write_error``
+successor tied to a failed write by the          write_error_dependency      ``cov_status_dependency``
+co-located field alone
+picture cut short while running                  abort_queued,               ``job_limit_lowered_c``
+                                                 read_error_dependent,
+                                                 write_error_abort
+two picture slots in use                         multi_context               ``job_two_slots_c``
 co-located field after a picture that searched   quick_testsrc, every case   none
 no reference                                     with a second picture
 error completion raises IRQ_STATUS bit 1         read_error_dependent, regs  ``cov_cpl_error_posted``
@@ -112,11 +128,23 @@ a notify beat of any CTU that is not done, and compares only the CTUs done.
 Its counters check compares CNT_CTUS with the CTUs done of the completions
 and CNT_WR_BEATS with its own count of W handshakes, because the writes of
 CTUs that finish after the error depend on timing. write_error_last,
-write_error_middle and the random cases with a write error run it. The
-records of a picture that ends with DEPENDENCY are not compared. In
+write_error_middle, the three combined write error cases and the random cases
+with a write error run it. The records of a picture that ends with DEPENDENCY
+are not compared. In
 register_port a read whose handshake comes after the write's
 may return either value, because a context register changes only when the job
 unit applies the write.
+
+Where a write error meets a read error, an abort or a failed dependency in
+one picture, the reference model gives the set of statuses that timing allows
+and the CTUs done that hold whichever event comes first. The CTUs done are
+exact when the write error is alone or the failed source read belongs to a
+later CTU, because every CTU before that read has started and finishes.
+Otherwise the earliest CTU with a failed write may never start, and the CTUs
+done are only held below it. A successor that reads a failed predecessor's
+co-located field but searches no failed output ends with DEPENDENCY when it
+was dispatched before the failure and with OK otherwise, so the model accepts
+both, and its records are compared only in the second case.
 
 Runs outside the case list
 --------------------------
@@ -186,6 +214,12 @@ point                                    builds  condition
 ``cov_table_write_at_dispatch_read``     large
 ``cov_pop_at_post``                      large
 ``cov_partial_strobe``                   large
+``job_two_slots_c``                      both    two or more picture slots in use, in the job
+                                                 checker
+``job_dependency_two_back_c``            both    a slot allocated while the older picture of its
+                                                 context has failed, in the job checker
+``job_limit_lowered_c``                  both    the CTU limit of a running picture lowered, in the
+                                                 job checker
 =======================================  ======  ==================================================
 
 Because the contexts outnumber the picture slots at the large build,

@@ -174,13 +174,27 @@ add_run() {
   add run "run:$1/$2" 1 "$needs" run "$@"
 }
 
-# top-level testbench at both builds, on the cases that reach the cover points of
-# the test plan, each run as case:plusarg:plusarg
-top_runs=${COVERAGE_TOP_RUNS:-quick_testsrc quick_testsrc:+irq:+notify_ready=30 malformed_skip
-  abort_queued:+latency=200 read_error_dependent retune_queued edge_partial multi_context
-  many_pictures same_cycle_registers commit_at_dispatch:+latency=40 commit_at_retire
-  doorbell_in_abort:+latency=200 descriptor_read_error window_read_errors write_error_last commit_rejected
-  register_port all_contexts_busy quick_testsrc:+notify_stall=1000}
+# top-level testbench at both builds, each run as case:plusarg:plusarg
+# Every case of make test and every same-cycle case runs with its options from dv/Makefile,
+# so a case added there is counted here too. The interrupt and stall runs follow.
+make_cases() {
+  printf 'coverage-cases:\n\t@$(foreach case,$(CASES) $(TIMING_CASES),echo "$(case) $(CASE_ARGS_$(case))";)\n' |
+    make -s --no-print-directory -C dv -f Makefile -f - coverage-cases
+}
+if [ -n "${COVERAGE_TOP_RUNS:-}" ]; then
+  top_runs=$COVERAGE_TOP_RUNS
+else
+  if ! case_lines=$(make_cases) || [ -z "$case_lines" ]; then
+    echo "coverage: FAIL, the case list of dv/Makefile cannot be read"
+    exit 1
+  fi
+  top_runs=$(while read -r case_name options; do
+      printf '%s' "$case_name"
+      for option in $options; do printf ':%s' "$option"; done
+      echo
+    done <<<"$case_lines")
+  top_runs="$top_runs quick_testsrc:+irq:+notify_ready=30 quick_testsrc:+notify_stall=1000"
+fi
 # runs that fail in this build for a listed known issue, as top_<build>/<label>
 known_failing=${COVERAGE_KNOWN_FAILING:-}
 top_cases=$(for entry in $top_runs; do echo "${entry%%:*}"; done | sort -u)

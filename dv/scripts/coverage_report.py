@@ -49,8 +49,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-POINT_ROW = re.compile(r"^``(cov_\w+)``\s+(both|large|small)(?:\s|$)")
-GAP_ROW = re.compile(r"^``(cov_\w+)``\s+(\S.*)$")
+# cover points of fme_cover_points.sv and fme_cover_timing.sv, and those of the job checker
+POINT_NAME = r"cov_\w+|job_\w+_c"
+POINT_ROW = re.compile(rf"^``({POINT_NAME})``\s+(both|large|small)(?:\s|$)")
+GAP_ROW = re.compile(rf"^``({POINT_NAME})``\s+(\S.*)$")
 
 
 def plan_points(path):
@@ -84,7 +86,7 @@ def user_points(path):
             if not match:
                 continue
             point = fields(match.group(1))
-            if point.get("t") == "user" and point.get("o", "").startswith("cov_"):
+            if point.get("t") == "user" and re.fullmatch(POINT_NAME, point.get("o", "")):
                 counts[point["o"]] += int(match.group(2))
     return counts
 
