@@ -202,7 +202,8 @@ SYN_TIME_LEFS   ?= $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
                    $(sort $(wildcard $(ASAP7_DIR)/lef/fakeram7_*.lef)) \
                    $(sort $(wildcard $(ASAP7_DIR)/lef/fakeregfile_*.lef))
 SYN_TIME_UNITS  ?= u_reset_sync u_regfile u_job u_axi_manager u_source_fetch u_window u_analysis \
-                   u_motion u_temporal u_decision u_record_writer
+                   u_motion u_mode_decision/u_temporal u_mode_decision/u_decision \
+                   u_record_writer
 
 define synth_rules
 .PHONY: synth-$(1)
@@ -240,22 +241,44 @@ PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
 LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
-# The temporal classifier is left out of PNR_BLOCKS. Since the result handoff cut its
-# pins to 5,593 it takes the common config, with which the router still left shorts.
 # The router left 279 violations in the decision unit in a core at the common
 # utilization, and 276 in one of two runs at 38%, all of these spacing faults on M4 in
 # the channel between its two macros where the power straps run. Its macros therefore
 # take a 5 um halo, in a core sized for 38%.
 PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 MACRO_PLACE_HALO="5 5"
+# The temporal classifier is laid out with the decision unit as fme_mode_decision, the
+# module the top instantiates, and stays out of PNR_BLOCKS until that block passes.
+# Alone the classifier had 5,593 pins for 30,092 cells, about a quarter more pins for
+# each micron of its edge than the decision unit, and the router left shorts among them
+# in all four attempts. In the joint block the result bus between the two (774 pins on
+# each side) is internal and the slot table (2,220 pins) enters once, which leaves 7,399
+# pins. The block is past the 40,000-cell guide, as the direction analyzer is, because
+# neither unit has a parameter that shrinks it.
+# With the decision unit's settings alone, the pin placer took nearly every M5 track of
+# the bottom edge, and the router left 372 violations on M4 at the pins of four macros
+# near that edge, with shorts that stopped parasitic extraction. The pins therefore
+# take the coarse search's second pair of layers. The router then left 300
+# violations, all at the pin edge of the macro in the bottom left corner, where a pair
+# of M5 supply straps and their via stacks down to every M2 rail stand 2.3 um from the
+# pins, inside the placement halo but outside the 2 um by which rows are cut around a
+# macro. A pin that cannot leave on M4 is reached by a via on the pin, which comes
+# closer than 72 nm to the macro's own M4 supply rails, 24 nm past the pin ends. The
+# next attempt would cut rows as far as the halo (MACRO_ROWS_HALO_X=5), or hold each
+# entry of the result store in fakeregfile_64x64, whose rails start 72 nm past its pins.
+PNR_FLOW_fme_mode_decision ?= $(PNR_FLOW_fme_decision) IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
 # The window cache is left out of PNR_BLOCKS. Its clock tree is 1.0 to 1.4 ns long at
 # the slow corner across a 1.4 mm die, and it takes the common config. With its ports
 # timed against a neighbour clock as late as that tree, hold met at both corners, but
 # the walker's address paths and input paths from the motion search's requests and
 # the full-resolution read ready missed setup by up to 347.5 ps at WC.
 PNR_FLOW_fme_window ?=
-# The source fetch is left out of PNR_BLOCKS. These are the settings of its second
-# attempt, a wider halo across the pins of its 48 register-file macros and a larger
-# core, and the router still failed at those pins.
+# The source fetch is left out of PNR_BLOCKS until its layout passes. It holds each
+# buffer entry in RAMs of its own, 64 rows deep, on 60 fakeregfile_64x64 in all. With one
+# RAM for all three entries it took 48 fakeregfile_128x64, whose M4 power rails start
+# 24 nm past the ends of the pins, where wide metal needs 72 nm, and the router left over
+# 4,000 spacing faults at those pins under both halos and cores that were tried. The
+# rails of fakeregfile_64x64 start 72 nm past the pins. The wider halo and larger core of
+# the earlier attempt stay.
 PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
 # The job unit is laid out at the small build's sizes, 4 contexts and pictures up to
 # 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
