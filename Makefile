@@ -235,7 +235,7 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # such as a lower utilization for a block whose pins set its size.
 PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_decision \
                   fme_job fme_motion_sad_engine fme_motion_mv_line fme_motion_partition \
-                  fme_motion_coarse fme_motion_refine
+                  fme_motion_coarse fme_motion_refine fme_source_fetch
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
@@ -272,13 +272,12 @@ PNR_FLOW_fme_mode_decision ?= $(PNR_FLOW_fme_decision) IO_PLACER_H="M4 M6" IO_PL
 # the walker's address paths and input paths from the motion search's requests and
 # the full-resolution read ready missed setup by up to 347.5 ps at WC.
 PNR_FLOW_fme_window ?=
-# The source fetch is left out of PNR_BLOCKS until its layout passes. It holds each
-# buffer entry in RAMs of its own, 64 rows deep, on 60 fakeregfile_64x64 in all. With one
-# RAM for all three entries it took 48 fakeregfile_128x64, whose M4 power rails start
-# 24 nm past the ends of the pins, where wide metal needs 72 nm, and the router left over
-# 4,000 spacing faults at those pins under both halos and cores that were tried. The
-# rails of fakeregfile_64x64 start 72 nm past the pins. The wider halo and larger core of
-# the earlier attempt stay.
+# The source fetch holds each buffer entry in RAMs of its own, 64 rows deep, on 60
+# fakeregfile_64x64 in all. With one RAM for all three entries it took 48
+# fakeregfile_128x64, whose M4 power rails start 24 nm past the ends of the pins where
+# wide metal needs 72 nm. Even with a wider halo and a larger core the router left
+# thousands of spacing faults at those pins. The rails of fakeregfile_64x64 start 72 nm
+# past the pins. The halo and core of those attempts stay.
 PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
 # The job unit is laid out at the small build's sizes, 4 contexts and pictures up to
 # 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
