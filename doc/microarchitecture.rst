@@ -445,7 +445,8 @@ issue     one 16-beat burst per four rows, ``height_in / 4`` bursts a CTU
           (rows past the bottom edge are never read)
 receive   beat counter of the receiving entry, right-edge clamp, first
           error per CTU to ``sf_job_err``
-write     clamped quarter row into both buffer copies and the decimator
+write     clamped quarter row into the row stage and the decimator, whole
+          rows into both buffer copies
 decimate  horizontal sums of four, vertical accumulation over four rows,
           tile row at every fourth row, bottom-edge fill after the last beat
 serve     analysis rows in order, motion token, motion reads and release
@@ -478,11 +479,14 @@ still start its CTUs or an entry of the slot is still receiving beats.
 ====================  =====================  =========  =======================
 storage               kind                   size       contents
 ====================  =====================  =========  =======================
-``u_motion_bank``     ``fme_ram_1r1w`` x 4   192 x 160  motion copy, 16
-                                                        samples a word, address
-                                                        ``{entry, row}``
-``u_analysis_bank``   ``fme_ram_1r1w`` x 4   192 x 160  analysis copy, same
+``u_motion_rows``     ``fme_ram_1r1w`` x 3   64 x 640   motion copy, one RAM
+                                                        an entry, one row a
+                                                        word
+``u_analysis_rows``   ``fme_ram_1r1w`` x 3   64 x 640   analysis copy, same
                                                         layout
+``row_stage_q``       flops                  3 x 160    first three quarters
+                                                        of the row being
+                                                        received
 ``tile_q``            flops                  3 x 2560   decimated tiles
 ``acc_q``,            flops                  16 x 14,   decimator column
 ``last_row_hsum_q``                          16 x 12    accumulators
@@ -491,9 +495,16 @@ entry tags and        flops                  3 x 79     CTU tag and source
 addresses                                               address per entry
 ====================  =====================  =========  =======================
 
-A bank holds one quarter row (16 samples) of every row of the three entries.
-A row read enables all four banks. Writes and reads never meet on one
-address because the readers see only complete entries.
+Each entry has a RAM of its own in each copy, one row of 64 samples a word.
+The first three quarters of a row wait in ``row_stage_q`` and the whole row
+is written with the fourth, in the cycle the last quarter would have been
+written anyway. A read goes to the RAM of its entry, and the entry registered
+with the read picks the output. Writes and reads never meet on one address
+because the readers see only complete entries. The 640-bit words put the
+buffers on ``fakeregfile_64x64``, whose pins the router reaches. With one RAM
+for all three entries they took ``fakeregfile_128x64``, whose M4 supply rails
+start 24 nm past the pin ends, and the router left thousands of spacing
+faults there.
 
 The three entries leave entry code 3 unused. Every read by an entry pointer or
 by ``me_sf_rd_entry``, and the read of the 3-entry row FIFO, clamps the code to
@@ -1339,8 +1350,8 @@ hold more than nine tenths of the bits in both builds.
 storage                        wrapper           large            small            large bits  small bits
 =============================  ================  ===============  ===============  ==========  ==========
 per-QP tables (``u_table``)    ``fme_ram_sp``    8 x 128 x 48     4 x 128 x 48     49,152      24,576
-source buffer, motion copy     ``fme_ram_1r1w``  4 x 192 x 160    4 x 192 x 160    122,880     122,880
-source buffer, analysis copy   ``fme_ram_1r1w``  4 x 192 x 160    4 x 192 x 160    122,880     122,880
+source buffer, motion copy     ``fme_ram_1r1w``  3 x 64 x 640     3 x 64 x 640     122,880     122,880
+source buffer, analysis copy   ``fme_ram_1r1w``  3 x 64 x 640     3 x 64 x 640     122,880     122,880
 full-resolution rings          ``fme_ram_sp``    16 x 6000 x 160  16 x 3000 x 160  15,360,000  7,680,000
 full-resolution write buffers  ``fme_ram_1r1w``  2 x 64 x 177     2 x 64 x 177     22,656      22,656
 decimated rings                ``fme_ram_sp``    24 x 240 x 160   24 x 120 x 160   921,600     460,800
@@ -1402,7 +1413,7 @@ them.
 array                          cell, large               tiles   macros  cell, small               tiles   macros
 =============================  ========================  ======  ======  ========================  ======  ======
 per-QP tables                  ``fakeram7_128x64``       1 x 1   8       ``fakeram7_128x64``       1 x 1   4
-source buffer, both copies     ``fakeregfile_128x64``    2 x 3   48      ``fakeregfile_128x64``    2 x 3   48
+source buffer, both copies     ``fakeregfile_64x64``     1 x 10  60      ``fakeregfile_64x64``     1 x 10  60
 full-resolution rings          ``fakeram7_2048x39``      3 x 5   240     ``fakeram7_256x32``       12 x 5  960
 full-resolution write buffers  ``fakeregfile_64x64``     1 x 3   6       ``fakeregfile_64x64``     1 x 3   6
 decimated rings                ``fakeram7_256x32``       1 x 5   120     ``fakeram7_128x64``       1 x 3   72
@@ -1411,5 +1422,5 @@ motion vector line             ``fakeram7_64x25``        1 x 13  13      ``faker
 refinement partial sums        ``fakeregfile_64x64``     1 x 4   4       ``fakeregfile_64x64``     1 x 4   4
 classifier result store        ``fakeregfile_128x64``    1 x 4   8       ``fakeregfile_128x64``    1 x 4   8
 decision analysis words        ``fakeregfile_128x64``    2 x 1   2       ``fakeregfile_128x64``    2 x 1   2
-total                                                            463                                       1,131
+total                                                            475                                       1,143
 =============================  ========================  ======  ======  ========================  ======  ======
