@@ -13,11 +13,14 @@ module fme_ram_1r1w #(
 );
 
   // register-file macros of the PDK, depth, width and outline in nm
-  localparam int MacroKinds = 3;
-  localparam int MacroDepth[MacroKinds] = '{32, 64, 128};
-  localparam int MacroWidth[MacroKinds] = '{46, 64, 64};
-  localparam longint MacroSizeX[MacroKinds] = '{6080, 8360, 8360};
-  localparam longint MacroSizeY[MacroKinds] = '{16800, 28000, 33600};
+  // fakeregfile_128x64 is left out. Its M4 supply rails start 24 nm past the ends of
+  // its pins, closer than wide-metal spacing allows, and the router left hundreds to
+  // thousands of spacing faults at those pins in the source fetch and the classifier.
+  localparam int MacroKinds = 2;
+  localparam int MacroDepth[MacroKinds] = '{32, 64};
+  localparam int MacroWidth[MacroKinds] = '{46, 64};
+  localparam longint MacroSizeX[MacroKinds] = '{6080, 8360};
+  localparam longint MacroSizeY[MacroKinds] = '{16800, 28000};
   localparam longint MacroHalo = 2000;
   localparam int FlopMaxBits = 4096;
 
@@ -159,22 +162,9 @@ module fme_ram_1r1w #(
                 .rdata_out(tile_rd)
             );
           end
-          1: begin : g_64x64
-            fakeregfile_64x64 u_macro (
-                .rclk     (clk),
-                .wclk     (clk),
-                .ren_in   (tile_ren),
-                .wen_in   (tile_wen),
-                .raddr_in (read_tile_addr),
-                .waddr_in (write_tile_addr),
-                .wdata_in (tile_wd),
-                .wmask_in ('1),
-                .rdata_out(tile_rd)
-            );
-          end
           default:
-          begin : g_128x64
-            fakeregfile_128x64 u_macro (
+          begin : g_64x64
+            fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .wclk     (clk),
                 .ren_in   (tile_ren),
