@@ -1370,7 +1370,10 @@ An array of more than 4,096 bits is built from the ASAP7 platform's RAM macros.
 Smaller arrays stay as flops, and synthesis refuses an array of more than
 4,096 bits outside the wrappers. ``fme_ram_sp`` uses the single-port
 ``fakeram7`` cells and ``fme_ram_1r1w`` the register-file cells
-(``fakeregfile``, one read and one write port). Each wrapper tiles its array
+(``fakeregfile``, one read and one write port). ``fme_ram_1r1w`` never takes
+``fakeregfile_128x64``, whose M4 supply rails start 24 nm past the ends of its
+pins, closer than the 72 nm that wide metal needs, so the router left
+hundreds of spacing faults at its pins wherever several of them stood. Each wrapper tiles its array
 by depth and width with the cell of least floor area for its depth and width,
 taking the one with fewer tiles on a tie. The floor of a tile is its LEF
 outline grown by the 2 um halo that placement keeps on every side of a macro
@@ -1420,7 +1423,7 @@ decimated rings                ``fakeram7_256x32``       1 x 5   120     ``faker
 direction block histograms     ``fakeregfile_32x46``     1 x 14  14      ``fakeregfile_32x46``     1 x 14  14
 motion vector line             ``fakeram7_64x25``        1 x 13  13      ``fakeram7_64x25``        1 x 13  13
 refinement partial sums        ``fakeregfile_64x64``     1 x 4   4       ``fakeregfile_64x64``     1 x 4   4
-classifier result store        ``fakeregfile_128x64``    1 x 4   8       ``fakeregfile_128x64``    1 x 4   8
-decision analysis words        ``fakeregfile_128x64``    2 x 1   2       ``fakeregfile_128x64``    2 x 1   2
-total                                                            475                                       1,143
+classifier result store        ``fakeregfile_64x64``     2 x 4   16      ``fakeregfile_64x64``     2 x 4   16
+decision analysis words        ``fakeregfile_64x64``     3 x 1   3       ``fakeregfile_64x64``     3 x 1   3
+total                                                            484                                       1,152
 =============================  ========================  ======  ======  ========================  ======  ======
