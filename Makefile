@@ -233,7 +233,7 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters (NAME=value) of
 # a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
 # such as a lower utilization for a block whose pins set its size.
-PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_decision \
+PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_mode_decision \
                   fme_job fme_motion_sad_engine fme_motion_mv_line fme_motion_partition \
                   fme_motion_coarse fme_motion_refine fme_source_fetch
 PNR_FILELIST   ?= rtl/fme_large.f
@@ -241,31 +241,22 @@ PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
 LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
-# The router left 279 violations in the decision unit in a core at the common
-# utilization, and 276 in one of two runs at 38%, all of these spacing faults on M4 in
-# the channel between its two macros where the power straps run. Its macros therefore
-# take a 5 um halo, in a core sized for 38%.
-PNR_FLOW_fme_decision ?= CORE_UTILIZATION=38 MACRO_PLACE_HALO="5 5"
 # The temporal classifier is laid out with the decision unit as fme_mode_decision, the
-# module the top instantiates, and stays out of PNR_BLOCKS until that block passes.
-# Alone the classifier had 5,593 pins for 30,092 cells, about a quarter more pins for
-# each micron of its edge than the decision unit, and the router left shorts among them
-# in all four attempts. In the joint block the result bus between the two (774 pins on
-# each side) is internal and the slot table (2,220 pins) enters once, which leaves 7,399
-# pins. The block is past the 40,000-cell guide, as the direction analyzer is, because
-# neither unit has a parameter that shrinks it.
-# With the decision unit's settings alone, the pin placer took nearly every M5 track of
-# the bottom edge, and the router left 372 violations on M4 at the pins of four macros
-# near that edge, with shorts that stopped parasitic extraction. The pins therefore
-# take the coarse search's second pair of layers. The router then left 300
-# violations, all at the pin edge of the macro in the bottom left corner, where a pair
-# of M5 supply straps and their via stacks down to every M2 rail stand 2.3 um from the
-# pins, inside the placement halo but outside the 2 um by which rows are cut around a
-# macro. A pin that cannot leave on M4 is reached by a via on the pin, which comes
-# closer than 72 nm to the macro's own M4 supply rails, 24 nm past the pin ends. The
-# next attempt would cut rows as far as the halo (MACRO_ROWS_HALO_X=5), or hold each
-# entry of the result store in fakeregfile_64x64, whose rails start 72 nm past its pins.
-PNR_FLOW_fme_mode_decision ?= $(PNR_FLOW_fme_decision) IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+# module the top instantiates. Alone the classifier had 5,593 pins for 30,092 cells,
+# about a quarter more pins for each micron of its edge than the decision unit, and the
+# router left shorts among them in all four attempts. In the joint block the result bus
+# between the two (774 pins on each side) is internal and the slot table (2,220 pins)
+# enters once, which leaves 7,399 pins. The block is past the 40,000-cell guide, as the
+# direction analyzer is, because neither unit has a parameter that shrinks it.
+# The decision unit alone left spacing faults on M4 in the channel between its macros,
+# where the power straps run, at the common utilization, so the macros take a 5 um halo
+# in a core sized for 38%. At those settings the pin placer took nearly every M5 track
+# of the bottom edge of the joint block, and the router left shorts at the pins of the
+# macros near that edge, so the pins take the coarse search's second pair of layers.
+# The faults that remained sat at the pins of the fakeregfile_128x64 macros, whose M4
+# supply rails start 24 nm past the pin ends, and rows cut back to the 5 um halo made
+# them worse. The register-file wrapper no longer takes that cell.
+PNR_FLOW_fme_mode_decision ?= CORE_UTILIZATION=38 MACRO_PLACE_HALO="5 5" IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
 # The window cache is left out of PNR_BLOCKS. Its clock tree is 1.0 to 1.4 ns long at
 # the slow corner across a 1.4 mm die, and it takes the common config. With its ports
 # timed against a neighbour clock as late as that tree, hold met at both corners, but
@@ -299,10 +290,9 @@ PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
 PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=22
 # The refinement drives the reference and source tiles of all four engines, 29,670
 # pins, and loads its patch and source banks straight from its row ports, so it takes
-# the coarse search's pin layers. Its first attempt under the budget that follows the
-# tree left out the second hold repair (HOLD_BUFFER_PERCENT), as the SAD engine and coarse
-# search now do, and missed hold at BC by 18.4 ps once the flow's repair reached its
-# buffer limit, so the second repair stays for its next attempt.
+# the coarse search's pin layers. Without the second hold repair (HOLD_BUFFER_PERCENT)
+# it missed hold at BC by 18.4 ps once the flow's repair reached its buffer limit, so it
+# keeps that repair.
 PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
                               HOLD_BUFFER_PERCENT=60
 PNR_BLOCK      ?=
