@@ -233,9 +233,13 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters (NAME=value) of
 # a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
 # such as a lower utilization for a block whose pins set its size.
+# PNR_BLOCKS holds the units that the top instantiates. The motion search's own units,
+# which the whole motion search contains, are laid out alone by
+# make pnr PNR_BLOCKS="$(PNR_MOTION_UNITS)".
 PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_mode_decision \
-                  fme_job fme_motion_sad_engine fme_motion_mv_line fme_motion_partition \
-                  fme_motion_coarse fme_motion_refine fme_motion fme_source_fetch
+                  fme_job fme_source_fetch fme_motion
+PNR_MOTION_UNITS = fme_motion_sad_engine fme_motion_mv_line fme_motion_partition fme_motion_coarse \
+                   fme_motion_refine
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
@@ -274,11 +278,11 @@ PNR_FLOW_fme_source_fetch ?= MACRO_PLACE_HALO="6 3" CORE_UTILIZATION=30
 # 1920x1080, because with 8 contexts it is far past the block limit. Contexts are copies
 # of one module, so the reduced unit holds every kind of logic of the full one.
 PNR_PARAMS_fme_job ?= CONTEXTS=4 MAX_WIDTH=1920 MAX_HEIGHT=1080
-# The motion search is laid out unit by unit at the large build's parameters, because
-# whole it is about 520,000 cells, and with one engine it builds a different coarse pick
-# and refinement patch. The SAD engine stands for its four copies, and the partition unit
-# is laid out alone as well as inside the refinement. The motion search's own sequencer,
-# result handoff and engine input select are laid out only in the whole block below.
+# The motion search's units are laid out alone at the large build's parameters, because
+# with one engine the coarse search builds a different pick and the refinement a
+# different patch. The SAD engine stands for its four copies, and the partition unit is
+# laid out alone as well as inside the refinement. The sequencer, result handoff and
+# engine input select of the motion search are laid out only in the whole block below.
 PNR_PARAMS_fme_motion_coarse ?= ENGINES=4
 PNR_PARAMS_fme_motion_refine ?= ENGINES=4
 PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
@@ -295,10 +299,11 @@ PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILI
 # keeps that repair.
 PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
                               HOLD_BUFFER_PERCENT=60
-# The motion search is also laid out whole, with its units' wide buses as internal nets.
-# It takes the refinement's core utilization and second hold repair, because the
-# refinement holds most of its cells, and the units' pin layers for its own 11,887 pins.
-# Its run took about two hours, with one process at 10 GB, on two threads.
+# The motion search is laid out whole, with its units' wide buses as internal nets. It
+# takes the refinement's core utilization and second hold repair, because the refinement
+# holds most of its cells, and the units' pin layers for its own 11,887 pins. The flow's
+# own hold repair stopped at its buffer limit with hold at -43.5 ps. Its run took about
+# two hours, with one process at 10 GB, on two threads.
 PNR_PARAMS_fme_motion ?= ENGINES=4 MAX_WIDTH=3840 MAX_HEIGHT=2160
 PNR_FLOW_fme_motion ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
                        HOLD_BUFFER_PERCENT=60
