@@ -233,13 +233,13 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # and proved equal to its RTL. PNR_PARAMS_<block> gives the parameters (NAME=value) of
 # a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
 # such as a lower utilization for a block whose pins set its size.
-# PNR_BLOCKS holds the units that the top instantiates. The motion search's own units,
-# which the whole motion search contains, are laid out alone by
-# make pnr PNR_BLOCKS="$(PNR_MOTION_UNITS)".
-PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_spatial fme_direction fme_mode_decision \
-                  fme_job fme_source_fetch fme_motion
-PNR_MOTION_UNITS = fme_motion_sad_engine fme_motion_mv_line fme_motion_partition fme_motion_coarse \
-                   fme_motion_refine
+# PNR_BLOCKS holds the units that the top instantiates, all but the two flops of its
+# reset synchronizer. The units inside the analysis unit and the motion search are laid
+# out alone by make pnr PNR_BLOCKS="$(PNR_INNER_BLOCKS)".
+PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_analysis fme_mode_decision fme_job \
+                  fme_source_fetch fme_motion
+PNR_INNER_BLOCKS = fme_spatial fme_direction fme_motion_sad_engine fme_motion_mv_line fme_motion_partition \
+                   fme_motion_coarse fme_motion_refine
 PNR_FILELIST   ?= rtl/fme_large.f
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
