@@ -23,6 +23,8 @@ fme_spatial          spatial analyzer       sums, sums of squares, classes
 fme_direction        direction analyzer     Sobel, histograms, intra shortlist
 fme_analysis         analysis join          spatial and direction into one result
 fme_motion           motion search          coarse search, refinement, partitions
+fme_mode_decision    mode decision          temporal classifier and decision unit,
+                                            their result bus inside
 fme_temporal         temporal classifier    temporal classes and flags
 fme_decision         decision unit          quadtree, shortlists, write beats
 fme_record_writer    record writer          bursts, notify, CTU acknowledgements
