@@ -261,11 +261,14 @@ LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 # supply rails start 24 nm past the pin ends, and rows cut back to the 5 um halo made
 # them worse. The register-file wrapper no longer takes that cell.
 PNR_FLOW_fme_mode_decision ?= CORE_UTILIZATION=38 MACRO_PLACE_HALO="5 5" IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
-# The window cache is left out of PNR_BLOCKS. Its clock tree is 1.0 to 1.4 ns long at
-# the slow corner across a 1.4 mm die, and it takes the common config. With its ports
-# timed against a neighbour clock as late as that tree, hold met at both corners, but
-# the walker's address paths and input paths from the motion search's requests and
-# the full-resolution read ready missed setup by up to 347.5 ps at WC.
+# The window cache is left out of PNR_BLOCKS. Its clock tree is 1.1 to 1.5 ns long at
+# the slow corner across a 1.4 mm die, and it takes the common config. Its first
+# attempt missed setup at WC on the walker's address paths and on input paths through
+# logic. With the request ports registered and the walker's address sums split, those
+# paths met, but setup missed at WC by 593.2 ps on the full-resolution read from the
+# ring macros to the row register and on the co-located address counter, and hold by
+# 23.2 ps at WC and 80.3 ps at BC, once the first hold repair had reached its buffer
+# limit and taken setup slack that setup repair could not win back.
 PNR_FLOW_fme_window ?=
 # The source fetch holds each buffer entry in RAMs of its own, 64 rows deep, on 60
 # fakeregfile_64x64 in all. With one RAM for all three entries it took 48
