@@ -40,8 +40,8 @@ counts only through the conditional operators it contains.
 Figures are given for each folder of ``rtl/`` and in total, followed by the
 lines and branch arms that were never reached. A file of ``rtl/`` without points
 is listed by name in the report, because it is not measured at all. That is
-the case for a file that no testbench builds, and for the tops, which hold
-only instances and continuous assignments.
+the case for a file that no testbench builds, and for the tops and
+``fme_mode_decision``, which hold only instances and continuous assignments.
 
 Testbenches
 -----------
@@ -66,22 +66,12 @@ decision     ``fme_decision_tb``         seeds 1 and 2, 12 pictures each
 motion       ``tb_fme_motion``           4 engines
 window       ``tb_fme_window``           mixed_small, mixed_errors and
                                          mixed_dependency
-top level    ``tb_fme``, large and       quick_testsrc, quick_testsrc with
-             small build                 ``+irq +notify_ready=30``,
-                                         quick_testsrc with
-                                         ``+notify_stall=1000``,
-                                         malformed_skip, abort_queued with
-                                         ``+latency=200``, read_error_dependent,
-                                         retune_queued, edge_partial,
-                                         multi_context, many_pictures,
-                                         same_cycle_registers,
-                                         commit_at_dispatch with
-                                         ``+latency=40``, commit_at_retire,
-                                         doorbell_in_abort with ``+latency=200``,
-                                         descriptor_read_error,
-                                         window_read_errors, write_error_last,
-                                         commit_rejected, register_port and
-                                         all_contexts_busy
+top level    ``tb_fme``, large and       every case of ``make test`` and every
+             small build                 same-cycle case, with the options that
+                                         ``dv/Makefile`` gives them, and
+                                         quick_testsrc with ``+irq
+                                         +notify_ready=30`` and with
+                                         ``+notify_stall=1000``
 ===========  ==========================  ==========================================
 
 The regs run leaves out the epoch wrap test, whose 65,536 commits take about
@@ -129,28 +119,26 @@ Results
 -------
 
 ``make coverage`` measured the figures below on the unit testbenches and the
-top-level runs at both builds. The job row predates the register port that
-never waits for a row save, SUBMIT_EPOCH and the dependency on the picture two
-before, and has not been measured since. The total meets the target. The common folder
-does not, because the macro choice function of the RAM wrappers
-(``fme_ram_1r1w``, ``fme_ram_sp``) runs only at elaboration, so its lines and
-branch arms are never counted as run. All 41 cover points of the test plan
-were hit at every build they name.
+top-level runs at both builds, in the ``.ci/run`` of this release. The total
+meets the target. The common folder does not, because the macro choice
+function of the RAM wrappers (``fme_ram_1r1w``, ``fme_ram_sp``) runs only at
+elaboration, so its lines and branch arms are never counted as run. All 44
+cover points of the test plan were hit at every build they name.
 
 ==========  =========  ========
 unit        lines %    branch %
 ==========  =========  ========
 analysis    98.9       100.0
 axi         100.0      100.0
-common      67.2       90.9
+common      67.8       89.1
 decision    99.3       99.5
-job         100.0      100.0
+job         99.9       99.6
 macros      100.0      100.0
-motion      98.6       97.3
-source      100.0      100.0
-window      97.8       98.7
+motion      98.6       97.0
+source      100.0      99.1
+window      98.0       98.8
 writer      100.0      100.0
-total       98.1       98.8
+total       98.1       98.6
 ==========  =========  ========
 
 Lines or branches under 90% fail ``make coverage``, and so do a build, run or
