@@ -8,7 +8,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -G CONTEXTS=1 --top fme_job_props fme_pkg.sv fme_job_pkg.sv fme_fifo.sv fme_ram_sp.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fme_job_context.sv fme_job_fetch.sv fme_job_dispatch.sv fme_job_slots.sv fme_job.sv fme_job_props.sv
+read_slang -G CONTEXTS=1 --top fme_job_props fme_pkg.sv fme_job_pkg.sv fme_fifo.sv fme_ram_sp.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fme_job_context.sv fme_job_fetch.sv fme_job_dispatch.sv fme_job_slots.sv fme_job.sv fme_job_props.sv
 prep -top fme_job_props
 async2sync
 
@@ -26,7 +26,6 @@ rtl/macros/fakeram7_64x21.sv
 rtl/macros/fakeram7_64x25.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeram7_64x28.sv
-rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/job/fme_job_context.sv

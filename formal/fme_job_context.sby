@@ -14,8 +14,8 @@ epochs: abc scorr; dc2; pdr
 binding: smtbmc yices
 
 [script]
-epochs: read_slang -G CHECK_BINDING=0 -G NARROW_FIELDS=0 --top fme_job_context_props fme_pkg.sv fme_job_pkg.sv fme_ram_sp.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fme_job_context.sv fme_job_context_props.sv
-binding: read_slang -G CHECK_EPOCHS=0 -G NARROW_FIELDS=0 --top fme_job_context_props fme_pkg.sv fme_job_pkg.sv fme_ram_sp.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fme_job_context.sv fme_job_context_props.sv
+epochs: read_slang -G CHECK_BINDING=0 -G NARROW_FIELDS=0 --top fme_job_context_props fme_pkg.sv fme_job_pkg.sv fme_ram_sp.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fme_job_context.sv fme_job_context_props.sv
+binding: read_slang -G CHECK_EPOCHS=0 -G NARROW_FIELDS=0 --top fme_job_context_props fme_pkg.sv fme_job_pkg.sv fme_ram_sp.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fme_job_context.sv fme_job_context_props.sv
 prep -top fme_job_context_props
 async2sync
 
@@ -32,7 +32,6 @@ rtl/macros/fakeram7_64x21.sv
 rtl/macros/fakeram7_64x25.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeram7_64x28.sv
-rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/job/fme_job_context.sv
