@@ -110,12 +110,12 @@ otherwise.
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
 | sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,968 | 7,571 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,269 | 9,095 | | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,295 | 9,082 | | `make -C dv perf` |
 | sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,403 | 4,411 | at most 2,500 / 10,000 | `make -C dv perf` |
-| sustained cycles per CTU, 512x320 pan | 1,925 | 6,570 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,763 | 9,303 | stated, not held | `make test` |
+| sustained cycles per CTU, 512x320 pan | 1,924 | 6,570 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,763 | 9,310 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,405 | 9,053 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,972 and 1,091 | 25,121 and 1,108 | | `make -C dv perf` |
+| bytes read and written per CTU, full width | 25,973 and 1,091 | 25,115 and 1,108 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
 | staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
@@ -123,21 +123,23 @@ otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,021,728 cells, 1,017,440 um2, 228,156 flops | 690,012 cells, 477,613 um2, 159,470 flops | | `make synth` |
-| RAM macros, macro bits | 463 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 20,775,360 bits | 1,131 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 58 fakeregfile_128x64, 10 fakeregfile_64x64, 14 fakeregfile_32x46), 9,044,416 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +32.3 ps | +53.8 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +583.2 ps (analysis unit) | +557.4 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
-| line and branch coverage of rtl/ | 98.1% of lines, 98.8% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, with two layouts and a `make -C dv perf` run beside it | 871 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 2,247 s | | at most 30 minutes | `.ci/run` |
+| cells, area, flops | 1,040,465 cells, 1,022,563 um2, 233,971 flops | 710,129 cells, 482,380 um2, 165,285 flops | | `make synth` |
+| RAM macros, macro bits | 484 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 20,623,808 bits | 1,152 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 8,892,864 bits | | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +20.3 ps | +86.5 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +539.9 ps (analysis unit) | +554.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| line and branch coverage of rtl/ | 98.1% of lines, 98.6% of branches | | at least 90% | `make coverage` |
+| `make test` time on 8 cores, in `.ci/run`, with a layout's timing run beside it | 653 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 2,039 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
-`make -C dv perf` run, the first with write responses at the read latency, and
-a second run on the present RTL gave the same figures.
-Against the run before, with write responses after 0 to 12 cycles and the
-former refinement predictors, the narrowest picture's figures grew by less
-than 0.3% and every other sustained figure fell by 1.0% to 3.9%. The
-reconfiguration and register-access rows come from `make -C dv timing`.
+`make -C dv perf` run after the window cache's request ports were registered
+and the source buffers were split by entry. Against the run before those
+changes, every sustained figure is within 0.1%, and the worst notify
+intervals moved by 26 and 13 cycles. The register-file wrapper stopped
+taking fakeregfile_128x64 after that run, a change that keeps the cycle
+counts of `quick_testsrc` and `pan_testsrc` the same to the cycle. The reconfiguration
+and register-access rows come from `make -C dv timing`, and the synthesis
+rows from `make synth`, both on the present RTL.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -155,122 +157,177 @@ as this unit's. A skew of 30 ps between units is taken off hold and added to
 setup, and the maximum and minimum port delays are those of the earlier
 budget, which took the far register's clock 60 ps after the edge.
 
+`make pnr` lays out the units that the top instantiates (`PNR_BLOCKS`), and
+`make pnr PNR_BLOCKS="$(PNR_INNER_BLOCKS)"` the units inside the analysis
+unit and the motion search, which were laid out alone as well. Only the two
+flops of the reset synchronizer are laid out in no block.
+
 | unit | cells | hold buffers | area | WC setup / hold slack | BC setup / hold slack | routed DRC violations | routed netlist equal to its RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | fme_regfile | 2,210 | 353 | 257 um2 | 1,397.5 / 75.5 ps | 1,942.6 / 37.7 ps | 0 | proved |
 | fme_axi_manager | 10,206 | 3,115 | 1,091 um2 | 2,017.4 / 73.7 ps | 2,234.6 / 22.7 ps | 0 | proved |
 | fme_record_writer | 17,868 | 5,459 | 2,072 um2 | 908.1 / 77.9 ps | 1,682.5 / 23.9 ps | 0 | proved |
+| fme_analysis, whole | 180,626 | 50,150 | 23,598 um2 | 510.2 / 87.4 ps | 1,875.8 / 23.8 ps | 0 | proved |
+| fme_mode_decision (classifier and decision unit) | 88,324 | 18,023 | 14,834 um2 | 1,117.4 / 94.5 ps | 1,899.3 / 30.0 ps | 0 | proved |
+| fme_job, 4 contexts, up to 1920x1080 | 129,425 | 38,004 | 17,476 um2 | 1,196.6 / 91.4 ps | 1,884.8 / 33.8 ps | 0 | proved |
+| fme_source_fetch | 148,773 | 45,475 | 30,637 um2 | 705.7 / 45.2 ps | 1,302.6 / 13.4 ps | 0 | proved |
+| fme_motion, whole, 4 engines, up to 3840 wide | 851,725 | 232,482 | 102,275 um2 | 633.7 / 79.3 ps | 1,559.0 / 27.9 ps | 0 | proved |
+| fme_window, whole, second attempt, not in `PNR_BLOCKS` | 469,846 | 100,884 | 894,136 um2 | -593.2 / -23.2 ps | 1,033.7 / -80.3 ps | 0 | proved, run by hand |
 | fme_spatial | 15,784 | 3,173 | 1,922 um2 | 885.1 / 98.5 ps | 1,630.7 / 35.5 ps | 0 | proved |
 | fme_direction | 136,518 | 37,974 | 18,354 um2 | 522.9 / 73.3 ps | 1,390.3 / 27.7 ps | 0 | proved |
-| fme_decision | 38,754 | 7,616 | 5,141 um2 | 755.7 / 100.8 ps | 1,655.5 / 26.1 ps | 0 | proved |
-| fme_job, 4 contexts, up to 1920x1080 | 129,425 | 38,004 | 17,476 um2 | 1,196.6 / 91.4 ps | 1,884.8 / 33.8 ps | 0 | proved |
 | fme_motion_sad_engine, one of 4 | 53,236 | 10,569 | 6,169 um2 | 1,376.5 / 100.9 ps | 2,118.5 / 35.7 ps | 0 | proved |
 | fme_motion_coarse, 4 engines | 63,237 | 19,314 | 6,786 um2 | 673.1 / 26.9 ps | 1,848.3 / 0.7 ps | 0 | proved |
-| fme_motion_refine, 4 engines | 570,381 | 174,282 | 66,907 um2 | 639.0 / 31.1 ps | 1,686.0 / -18.4 ps | 0 | proved, run by hand |
+| fme_motion_refine, 4 engines | 740,289 | 344,184 | 81,967 um2 | 527.8 / 90.7 ps | 1,631.0 / 21.3 ps | 0 | proved |
 | fme_motion_partition | 129,230 | 39,483 | 15,937 um2 | 782.9 / 63.6 ps | 1,511.7 / 12.6 ps | 0 | proved |
 | fme_motion_mv_line, up to 3840 wide | 12,216 | 3,733 | 2,340 um2 | 2,082.2 / 45.6 ps | 2,219.2 / 18.2 ps | 0 | proved |
-| fme_window, whole | 532,415 | 160,505 | 899,022 um2 | -347.5 / 53.1 ps | 1,147.8 / 18.4 ps | 0 | proved, run by hand |
 
 Every net of these units is routed, and every proof ran with no unknown value
-taken as any value. Hold buffers are the cells of the flow's hold repairs in
-the final netlist. The clock trees measure, from the earliest to the latest
-register at WC, 68 to 77 ps in the register file, 83 to 100 ps in the AXI
-manager, 121 to 137 ps in the record writer, 93 to 118 ps in the spatial
-analyzer, 196 to 280 ps in the direction analyzer, 138 to 166 ps in the
-decision unit, 208 to 246 ps in the job unit, 166 to 189 ps in the SAD
-engine, 179 to 204 ps in the coarse search, 177 to 257 ps in the partition
-unit, 86 to 138 ps in the vector line buffer, and 988 to 1,354 ps in the
-window cache.
+taken as any value, with the RAM macros compared at their pins. Hold buffers
+are the cells of the flow's hold repairs in the final netlist. The clock
+trees measure, from the earliest to the latest register at WC, 68 to 77 ps
+in the register file, 83 to 100 ps in the AXI manager, 121 to 137 ps in the
+record writer, 201 to 291 ps in the analysis unit, 200 to 234 ps in the
+classifier and decision unit, 208 to 246 ps in the job unit, 299 to 348 ps in
+the source fetch, 421 to 499 ps in the motion search, 1,111 to 1,528 ps in the window cache,
+93 to 118 ps in the spatial analyzer, 196 to 280 ps in the direction
+analyzer, 166 to 189 ps in the SAD engine, 179 to 204 ps in the coarse
+search, 342 to 402 ps in the refinement, 177 to 257 ps in the partition unit
+and 86 to 138 ps in the vector line buffer. The rows of the register file,
+AXI manager, record writer, job unit, spatial and direction analyzers, SAD
+engine, coarse search, partition unit and vector line buffer come from the
+runs before the latest RTL changes, none of which touched those units or
+the cells their RAMs take.
 
-The new budget took the SAD engine's hold buffers from 29,416 to 10,569 and
-the coarse search's from 26,531 to 19,314, and both now take the common
-config in place of the second hold repair. The partition unit (27,342 before),
-the direction analyzer (31,512) and the spatial analyzer (2,678) took more,
-on register and macro endpoints rather than ports, and the reason was not
-isolated. One constraint mode cannot hold a latency for each corner, so
-during the flow setup takes the WC tree and hold the BC tree, and hold at WC
-is padded by the difference of the two, about 50 to 100 ps in small units.
-Outputs, which the earlier budget left free, now have a hold check as well.
+The analysis unit, the classifier and decision unit, the motion search and
+the refinement are past the 40,000-cell guide of the block limit and are
+laid out whole, because none has a parameter that shrinks it. The job unit
+is laid out at the small build's sizes (`PNR_PARAMS_fme_job`), because with 8
+contexts it is far past that limit. Its contexts are copies of one module
+beside a shared fetch, dispatch, slot table and completion queue, so the
+reduced unit holds every kind of logic of the full one. The SAD engine
+stands for its four copies.
 
 Units that need settings of their own (`PNR_FLOW_<unit>` in the Makefile):
-the decision unit takes a core sized for 38% utilization and a 5 um macro
-halo, because the router left spacing faults on M4 in the channel between its
-two macros. The coarse search and the refinement place their pins on M6 and
-M7 as well as M4 and M5, in cores sized for 22% and 40%, because their pins
-need about twice the perimeter of a core at the common utilization. The job unit is laid out at the
-small build's sizes (`PNR_PARAMS_fme_job`), because with 8 contexts it is far
-past the 40,000-cell limit. Its contexts are copies of one module beside a
-shared fetch, dispatch, slot table and completion queue, so the reduced unit
-holds every kind of logic of the full one. The direction analyzer is laid out
-whole, because it has no parameter that shrinks it.
+the classifier and decision unit takes a core sized for 38% utilization, a
+5 um macro halo and pins on M6 and M7 as well as M4 and M5, because the
+router left spacing faults in the channel between its macros and the pin
+placer filled the M5 tracks of one edge. The coarse search, the refinement
+and the motion search place their pins on the same four layers, in cores
+sized for 22%, 40% and 40%. The refinement and the motion search take a
+second hold repair (`HOLD_BUFFER_PERCENT`), because the flow's own repair
+stopped at its buffer limit with hold still negative at BC. The source fetch
+takes a 6 by 3 um halo in a core sized for 30%.
 
-The motion search is laid out unit by unit at the large build's parameters,
-because whole it holds about 520,000 cells after synthesis, and with one
-engine it builds a different coarse pick and refinement patch. The SAD
-engine stands for its four copies. The refinement contains the partition
-unit, which is also laid out alone. The motion search's own sequencer, token
-and tile registers, predictor selection, result handoff and engine input
-select (about 22,600 cells) are not laid out.
+The classifier could not be laid out alone: its 5,593 pins on 30,092 cells
+left router shorts in four attempts. In `fme_mode_decision`, the module that
+the top now instantiates for the classifier and the decision unit, the result
+bus between the two is internal. Two attempts with the register-file cells of
+that time left 372 and 300 router violations, and a third with the cell rows
+cut back to the macro halo left 394, all at the pins of the
+fakeregfile_128x64 macros. That cell's M4 supply rails start 24 nm past the
+ends of its pins, where wide metal needs 72 nm, and the source fetch, whose
+48 such macros had left over 4,000 violations, showed the same. The
+register-file wrapper no longer takes that cell, and the source fetch holds
+each buffer entry in a RAM of its own on fakeregfile_64x64, so both units
+passed at their next attempt.
 
-The window cache, laid out whole at its first attempt under this budget,
-meets hold at both corners but misses setup at WC by up to 347.5 ps on 40
-endpoints. The worst are the walker's address paths (`walk_row_addr_q` to
-`walk_req_q`, -347.5 ps, and `walk_step_q` to `walk_step_addr_q`, down to
--250.2 ps), about 2 ns of repeater chains across its 1.4 mm die, and input
-paths through logic from `me_win_dec_req` (-190.0 ps), `me_win_full_req`
-(-127.0 ps) and `win_rd_full_req_ready` (-116.9 ps), which carry up to
-1.1 ns of hold cells at WC. Its routed netlist, with its 366 macros compared
-at their pins, was proved equal to its RTL by the check that `make pnr` runs
-after a pass, run by hand once the layout check had failed.
+The window cache is left out of `PNR_BLOCKS`, because its layout misses
+timing. Laid out whole, with 366 macros on a 1.4 mm die and a clock tree
+of 1.1 to 1.5 ns at WC, its first attempt under this budget met hold but
+missed setup at WC by 347.5 ps on the walker's address paths and on input
+paths through logic from the motion search's requests. The request ports
+are now registered and each burst address is formed a cycle before it is
+raised, and those paths met at the second attempt. That attempt missed setup
+at WC by 593.2 ps on the full-resolution read from the ring macros into the
+row register, with about 1 ns of repeaters between the rings and the read
+pipeline, by 549.7 ps on the co-located address counter, whose bits are
+spread across the die, and by up to 136.8 ps at the co-located field
+outputs, because one flop drives about 2,600 of them. Hold missed by 23.2 ps
+at WC and 80.3 ps at BC, once the flow's first hold repair had reached its
+buffer limit and taken setup slack that the setup repair could not win
+back. Its routed netlist, with the macros compared at their pins, was proved
+equal to its RTL by the checks of `make pnr-block`, run by hand after the
+layout check had failed.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-of the present RTL (1,021,728 cells and its 463 RAM macros) in the event simulator from unknown
-register values: every record matched the model, and every control output was
-known from reset on.
+of the present RTL (1,040,465 cells and its 484 RAM macros) in the event
+simulator from unknown register values: every record matched the model, and
+every control output was known from reset on.
+
+## Release 1.0
+
+This is release 1.0 of Frostburg-ME. It contains the RTL of both builds with
+their file lists and the simulation models of the RAM macros (rtl/), the
+interface, algorithm and microarchitecture specifications with the design
+review, test plan, coverage and formal documents (doc/), the register header
+(include/fme_regs.h), the reference model, testbenches, cases and mutant
+table (dv/), the formal proofs (formal/), the synthesis and layout
+constraints and scripts (syn/), and the tool settings (tools/). The register
+map has no version field. The ID register reads 0x464D4531 ("FME1"), and
+BUILD and MAX_SIZE give the contexts, engines and largest picture of the
+build.
+
+Every feature of the requirements is built, and no known issue below is a
+data corruption or a hang. The figures of the measured results were taken
+for this release by the make target named beside each, on the released RTL
+or as the paragraphs under the tables state. Outside CI, `make -C dv perf`,
+`make -C dv timing`, `make synth` and `make gate` passed on the released RTL.
+`make pnr` passed, block by block (`make pnr-block`), on every unit of
+`PNR_BLOCKS` and `PNR_INNER_BLOCKS`. The register file, AXI manager, record
+writer, job unit, spatial and direction analyzers, SAD engine, coarse
+search, partition unit and vector line buffer keep the passing runs made
+before the latest RTL changes, none of which reached them. The window cache
+misses layout, so the release criterion of a passing layout of every block
+is not met for it.
+`.ci/run` ran on a clean clone with an empty HOME in 2,039 s, past the half
+hour it aims at, and every step passed but the formal proofs of the job
+unit, which still named the removed fakeregfile_128x64 model. They pass
+since that fix, which was run alone and not in a further `.ci/run`. The
+known issues below stand for this release.
 
 ## Known issues
 
 Each line is a missing step, an unmet target or a weakness, with its reason.
 
-- Layout (`make pnr`) under the port budget that follows each unit's own
-  clock tree: eleven units pass, the refinement and the window cache miss,
-  and the source fetch and temporal classifier were not laid out again. The
-  refinement's first attempt, without the second hold repair, missed hold at
-  BC by 18.4 ps inside its partition unit once the flow's repair reached its
-  buffer limit, and its routed netlist was proved equal to its RTL by hand.
-  The next attempt takes the second repair again (`PNR_FLOW_fme_motion_refine`).
-  Of its 174,282 hold buffers, 65,692 sit in chains that end at output ports,
-  because the port clock's early latency comes from the BC tree and its late
-  latency from the WC tree, so an output's hold check at BC captures on the
-  WC latency. The check of each corner after routing uses that corner's own
-  tree, so the figures are exact, but the repair pads outputs by about 150 to
-  190 ps more than needed in the refinement. The window cache's
-  first attempt missed setup at WC by 347.5 ps on the walker's address paths
-  and on input paths through logic from the motion search. Registering
-  `me_win_dec_req`, `me_win_full_req` and `win_rd_full_req_ready` at its
-  ports and splitting the walker's address computation over two stages would
-  be the second attempt, with the motion search's cycle budget checked again,
-  and was not made. The source fetch (48 fakeregfile_128x64 macros) missed
-  twice under the earlier budget: its first attempt left nets unrouted, and
-  its second (wider macro halo, core at 30% utilization) stood at 4,881
-  router DRC violations, nearly all within 1 um of the macros' pins. The
-  temporal classifier missed four times under the earlier budget, the last
-  two (5,593 pins, 30,092 cells) at 647 and 374 router violations with
-  shorts that stopped parasitic extraction. The motion search's own
-  sequencer and handoff logic is not laid out, and its units are not laid
-  out together. So the full design has no layout and no routed-netlist
-  equivalence proof. The hold padding at WC is larger than the chip needs,
-  because the flow's one constraint mode times hold against the BC tree.
-- Synthesis timing is an estimate before layout, with margins of 32 ps
-  (large, from the job unit's register request to its completion queue) and
-  54 ps (small, from the coarse search's range to the decimated reader). The
-  estimate moves by tens of picoseconds with changes elsewhere in the design,
-  and its worst path moves between units: before the latest changes it
-  lay in the partition unit's win comparison, at 34 ps and 110 ps. The
+- Each unit is laid out alone, with its ports timed against a budget. The
+  units are not laid out together, so the full design has no layout, no
+  chip-level clock tree and no routed-netlist equivalence proof as a whole.
+  The window cache misses layout after two attempts under the present
+  budget (see Measured results): setup at WC by 593.2 ps on the ring read
+  into the row register and the co-located address counter, and hold by
+  23.2 ps at WC and 80.3 ps at BC. Its first attempt missed setup by
+  347.5 ps with hold met. The next attempt would register the co-located
+  field outputs, rotate each reference's rows beside its own ring, load the
+  picture and co-located addresses into registers of their own ahead of the
+  counters, and take the second hold repair. None of these was laid out, so
+  the release has no passing layout of the window cache.
+- The window cache's landing queue learns of each read burst one cycle after
+  its transfer to the AXI manager. This holds because the manager's request
+  skid buffer and registered read data never return a beat in the cycle
+  right after a transfer, but no assertion checks it. `job_slot_cfg` and
+  `job_slot_state` still enter the window's logic straight from its ports.
+- Hold buffers make up a large share of the laid-out cells: 344,184 of the
+  refinement's 740,289 and 232,482 of the motion search's 851,725, where the
+  flow's own repair stopped at its buffer limit and a second repair finished
+  the job. One constraint mode of the flow holds one port clock latency for
+  setup and one for hold, so the port clock takes its late latency from the
+  WC tree and its early latency from the BC tree. An output's hold check at
+  BC then captures on the WC latency, and outputs are padded by about 150 to
+  190 ps more than the chip needs (65,692 of the refinement's hold buffers
+  sat at outputs in an earlier run). The check of each corner after routing
+  uses that corner's own tree, so the slacks are exact. A constraint mode a
+  corner would remove the padding, and was not tried.
+- Synthesis timing is an estimate before layout, with margins of 20 ps
+  (large, in the coarse search's pick of the best lane key) and 87 ps (small,
+  in the direction analyzer's node histograms). The estimate moves by tens
+  of picoseconds with changes elsewhere in the design, and its worst path
+  moves between units: before the latest changes it lay in the job unit and
+  the coarse search, at 32 ps and 54 ps. The
   worst path of each unit is also timed on the synthesized netlist once the
   buffer trees that synthesis leaves to layout are built, but without wires
-  or a clock tree, so its margins (583 ps and 557 ps) are far wider than the
-  estimate's.
+  or a clock tree, so its margins (540 ps and 554 ps) are far wider than the
+  estimate's. Every unit that passes `make pnr` meets setup at WC with at
+  least 510 ps to spare.
   `make synth` fails on a negative slack in either. The netlist as written,
   whose heavy nets have no buffers, misses by up to 16 ns and is not what
   layout times.
@@ -288,6 +345,10 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   in place of 1,920 fakeram7_256x32. Their cell area grows by 22% (144,000
   um2, about the whole growth of the large build's area), since 35 of each
   195 bits are padding. The small build's rings keep 960 fakeram7_256x32.
+  The register-file wrapper never takes fakeregfile_128x64, whose pins the
+  router cannot reach, so the classifier's result store takes 16
+  fakeregfile_64x64 in place of 8 larger cells, and the source fetch holds
+  each buffer entry in a RAM of its own behind 480 flops that collect a row.
 - The test-pattern clip `truth_testsrc` (1,920x256, pan (-100,+48)) meets the
   98% true-displacement target by one block (1,346 of 1,372 textured blocks,
   98.10%, `make -C dv perf`). Of the 26 misses, 24 lie on vertical colour-bar
@@ -302,14 +363,22 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   and the share fell to 92.9%. The field of a picture that searched nothing
   is therefore not used (Design review, row 24), which brings the share back
   to the same 1,346 blocks.
-- The 64-sample-wide picture takes 2,756 cycles per CTU at the large build,
+- The 64-sample-wide picture takes 2,763 cycles per CTU at the large build,
   because the refinement waits for window regions at every row start. The
   figure is stated, not held to the full-width target.
 - Random cases draw a write error rarely (9 of the 120 cases of seeds 1 to 60
   at the two builds, none of seeds 1 to 4), so `make test` adds seed 22 at the large
-  build and 26 at the small build, which draw one. No case reaches a write
-  error together with a read error, an abort or a failed dependency in one
-  picture.
+  build and 26 at the small build, which draw one. The directed cases
+  `write_error_read_error`, `write_error_abort` and `write_error_dependency`
+  meet a write error with a read error, an abort and a failed dependency in
+  one picture. In every run the read error and the abort reached the picture
+  before the write error, so the other order, which the model accepts, has
+  not been seen.
+- The reference model bounds the CTUs done of a picture that ends with a
+  source read error below the picture's CTU count, although a read error on
+  the second-to-last CTU could in principle leave every CTU done. A picture
+  that only an abort ended counts as never run unless its case injects a
+  fault into it. Neither rule is reached by a present case.
 - Two runs reach their cover points by timing that suits the present design.
   `register_port` skews its register read and write by at most one cycle,
   which met in two of six trials, and the stall runs hold every notify beat
@@ -372,11 +441,13 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
-- `.ci/run` took 2,247 s, past the half hour it aims at, on a machine that
-  ran two layouts and a `make -C dv perf` run beside it (load average about
-  12 on 8 cores). The proofs, which run one after another on one core beside
-  the other steps, were the longest part at 2,242 s. No run without that load
-  was made on the present RTL.
+- `.ci/run` took 2,039 s, past the half hour it aims at, with the timing
+  run of one layout beside it for part of the time. The steps run one after
+  another: `make test` took 653 s, `make coverage` 966 s (it now runs every
+  case of `make test` at both builds) and `make mutants` 389 s, while the
+  proofs, three at a time beside them, took about six minutes. The machine
+  was about half used over the run, so running the mutants beside `make
+  test` would likely bring it under the half hour, and was not tried.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
 - The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
