@@ -92,11 +92,36 @@ protocol error of the environment and is caught by the block's assertions.
 Register map
 ------------
 
-Registers are 32 bits wide at 32-bit aligned addresses. Writes use ``wstrb``
-per byte, except that the write-only command registers act on any write.
-Reads of unmapped addresses return 0 and every response is OKAY. The port
-handles one read and one write at a time. A write is accepted when both its
-address and data have arrived, in either order.
+Registers are 32 bits wide at 32-bit aligned addresses. Reads of unmapped
+addresses return 0 and every response is OKAY. The port handles one read and
+one write at a time. A write is accepted when both its address and data have
+arrived, in either order.
+
+A write changes only the byte lanes whose ``wstrb`` bit is set, and a lane
+whose strobe is low is not written. The outcome for each kind of register is
+given below, and it holds for every strobe pattern, including a write with no
+lane strobed.
+
+=============================  ================================================
+register kind                  outcome of a write
+=============================  ================================================
+RW fields                      each strobed byte takes the write data and each
+                               unstrobed byte keeps its value
+RING_TAIL                      the doorbell value is the current tail with its
+                               strobed bytes replaced (bits 7:0 in lane 0,
+                               bits 12:8 in lane 1), and it is checked and
+                               applied as a full write of that value would be,
+                               so a doorbell with neither lane strobed submits
+                               nothing
+W1C bits (IRQ_STATUS and       a bit whose lane is strobed is cleared when its
+CTX_STATUS bits 3:1, lane 0)   data bit is 1, and a bit whose lane is not
+                               strobed keeps its value whatever the data
+write-only (CPL_POP,           the command is carried out on every write,
+CNT_CLEAR, COMMIT, ABORT)      whatever the data and the strobes, because these
+                               registers hold no bits, and a write with no lane
+                               strobed is carried out as well
+RO registers and RO bits       not changed
+=============================  ================================================
 
 Global registers
 ^^^^^^^^^^^^^^^^
