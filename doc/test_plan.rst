@@ -101,6 +101,8 @@ doorbell while an abort is pending               doorbell_in_abort           ``c
 W1C write and a new event on the same bit        same_cycle_registers        ``cov_w1c_with_event``
 table write in the cycle of a dispatch read      commit_at_dispatch          ``cov_table_write_at_dispatch_read``
 partial register write strobes                   same_cycle_registers, regs  ``cov_partial_strobe``
+partial strobes on RING_TAIL, W1C bits and       regs                        none
+write-only registers
 table reads and writes during a copy             regs                        none
 binding and a rejected COMMIT during a copy      regs                        none
 other context's access behind a rejected COMMIT  commit_back_to_back, regs   none

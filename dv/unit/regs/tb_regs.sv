@@ -658,5 +658,6 @@ module tb_regs
 
   `include "tb_regs_tests.svh"
   `include "tb_regs_copy_tests.svh"
+  `include "tb_regs_strobe_tests.svh"
 
 endmodule

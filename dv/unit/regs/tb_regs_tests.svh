@@ -1243,6 +1243,14 @@ initial begin
   test_event_races();
   start_test("row save against a dispatch check");
   test_save_against_dispatch();
+  start_test("partial strobes on RING_TAIL");
+  test_strobe_ring_tail();
+  start_test("partial strobes on doorbells that submit");
+  test_strobe_doorbell_submit();
+  start_test("partial strobes on W1C bits");
+  test_strobe_w1c();
+  start_test("partial strobes on write-only registers");
+  test_strobe_commands();
 
   check(copy_dispatch_reads > 0, "a dispatch read a bank while its copy ran");
   $display("%0d dispatch reads during a copy", copy_dispatch_reads);
