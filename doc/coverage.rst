@@ -57,7 +57,7 @@ made one C++ function of 40 MB.
 ===========  ==========================  ==========================================
 testbench    top                         runs
 ===========  ==========================  ==========================================
-regs         ``tb_regs``                 seed 5
+regs         ``tb_regs``                 seed 5, with the epoch wrap
 analysis     ``fme_analysis_tb``         seeds 1 and 2
 datapath     ``tb_fme_axi_manager``,     seeds 1 and 2 each
              ``tb_fme_source_fetch``,
@@ -74,11 +74,12 @@ top level    ``tb_fme``, large and       every case of ``make test`` and every
                                          ``+notify_stall=1000``
 ===========  ==========================  ==========================================
 
-The regs run leaves out the epoch wrap test, whose 65,536 commits take about
-4 million cycles. It runs in ``make test`` with the first seed of each build.
-The regs run includes the row save test, whose writes to rows the table copy
-has not reached meet their context's dispatch check, and the test of
-DEPENDENCY through the picture two before.
+The regs run includes the epoch wrap test, whose 65,536 commits take about
+4 million cycles, so the regs build and its run are placed ahead of the
+top-level runs in the schedule. It also includes the row save test, whose
+writes to rows the table copy has not reached meet their context's dispatch
+check, the test of DEPENDENCY through the picture two before, and the partial
+strobe tests.
 
 A run counts only when it exits with status 0 and prints its testbench's own
 pass line. A run named in ``COVERAGE_KNOWN_FAILING`` (as

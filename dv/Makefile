@@ -328,7 +328,7 @@ summary:
 
 # the slowest steps start first, so the run does not end on one of them
 SLOW_STEPS ?= perf-large perf-small small-pan_testsrc large-$(RESET_CASE)-reset small-crafted_colmv \
-              small-tall_1080 large-tall_1080 small-abort_queued unit-window unit-analysis
+              small-tall_1080 large-tall_1080 small-abort_queued unit-window unit-analysis unit-regs
 STEP_NAMES  = $(CASE_STEPS) $(addprefix perf-,$(PERF_BUILDS)) $(addprefix unit-,$(notdir $(UNIT_DIRS))) \
               large-$(RESET_CASE)-reset
 

@@ -211,6 +211,12 @@ add_build top_large tb_fme -f rtl/fme_large.f -f rtl/fme_macros.f -f rtl/checker
   -Wno-IMPURE
 add_build top_small tb_fme -f rtl/fme_small.f -f rtl/fme_macros.f -f rtl/checkers/fme_checkers.f -f dv/tb/tb.f \
   -Wno-IMPURE +define+FME_SMALL
+
+# The regs run holds the epoch wrap, some 4 million cycles, so its build and run go ahead
+# of the top-level runs to keep it off the end of the schedule.
+flat_list regs dv/unit/regs/regs.f
+add_build regs tb_regs -f "$out/regs/files.f" dv/unit/regs/regs_dpi.c -CFLAGS "-I$PWD/include"
+add_run regs seed5 tb_regs '^PASS$' +verilator+seed+5 +epoch_wrap
 for case_name in $top_cases; do
   add generate "generate:$case_name" 1 "" generate "$case_name"
 done
@@ -227,8 +233,6 @@ fi
 for top in tb_fme_axi_manager tb_fme_source_fetch tb_fme_record_writer; do
   add_build "datapath_$top" "$top" -f dv/unit/datapath/datapath.f "dv/unit/datapath/$top.sv"
 done
-flat_list regs dv/unit/regs/regs.f
-add_build regs tb_regs -f "$out/regs/files.f" dv/unit/regs/regs_dpi.c -CFLAGS "-I$PWD/include"
 
 for build_name in large small; do
   for entry in $top_runs; do
@@ -256,7 +260,6 @@ for seed in 1 2; do
     add_run "datapath_$top" "seed$seed" "$top" "^$top: PASS" +verilator+seed+$seed
   done
 done
-add_run regs seed5 tb_regs '^PASS$' +verilator+seed+5
 
 # scheduler
 declare -a step_state
