@@ -45,6 +45,7 @@ module fme_tb_axi_mem
     int              beat;
     longint unsigned due;
     bit              error;
+    bit              held;
   } burst_t;
 
   typedef struct {
@@ -73,6 +74,8 @@ module fme_tb_axi_mem
   longint unsigned read_beats = 0;
   longint unsigned write_beats = 0;
   longint unsigned write_errors = 0;
+  longint unsigned write_errors_sent = 0;
+  longint unsigned last_write_activity = 0;
   longint unsigned first_descriptor_read = 0;
   bit              descriptor_read_seen = 0;
 
@@ -167,6 +170,34 @@ module fme_tb_axi_mem
     return 1'b0;
   endfunction
 
+  function automatic int reads_held();
+    int count = 0;
+    foreach (read_queue[id, index]) if (read_queue[id][index].held) count++;
+    return count;
+  endfunction
+
+  // every held burst gets its data, and the hold ranges are cleared
+  function automatic int release_reads();
+    int count = 0;
+    foreach (read_queue[id, index])
+      if (read_queue[id][index].held) begin
+        read_queue[id][index].held = 1'b0;
+        read_queue[id][index].due = cycle + longint'(access_latency());
+        count++;
+      end
+    read_hold_lo.delete();
+    read_hold_hi.delete();
+    return count;
+  endfunction
+
+  function automatic bit reads_outstanding_at(addr_t lo, addr_t hi);
+    foreach (read_queue[id, index])
+      if (read_queue[id][index].address <= hi &&
+          read_queue[id][index].address + 32 * addr_t'(read_queue[id][index].length) - 1 >= lo)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void drop_all();
     foreach (read_queue[id]) read_queue[id].delete();
     foreach (write_response[id]) write_response[id].delete();
@@ -182,10 +213,11 @@ module fme_tb_axi_mem
   function automatic int pick_read_id();
     int ready_ids[$];
     for (int id = 0; id < IDS; id++)
-      if (read_queue[id].size() > 0 && read_queue[id][0].due <= cycle) ready_ids.push_back(id);
+      if (read_queue[id].size() > 0 && read_queue[id][0].due <= cycle && !read_queue[id][0].held)
+        ready_ids.push_back(id);
     if (ready_ids.size() == 0) return -1;
     if (read_current >= 0 && read_queue[read_current].size() > 0 && read_queue[read_current][0].beat > 0 &&
-        read_queue[read_current][0].due <= cycle && !chance(r_switch_percent))
+        read_queue[read_current][0].due <= cycle && !read_queue[read_current][0].held && !chance(r_switch_percent))
       return read_current;
     return ready_ids[draw() % ready_ids.size()];
   endfunction
@@ -260,6 +292,7 @@ module fme_tb_axi_mem
         burst.due = cycle + longint'(access_latency());
         last_byte = burst.address + 32 * addr_t'(burst.length) - 1;
         burst.error = read_error_at(burst.address, last_byte) || read_error_once_at(burst.address, last_byte);
+        burst.held = read_hold_at(burst.address, last_byte);
         check(!in_ranges(burst.address, last_byte, read_fence_lo, read_fence_hi),
               $sformatf("memory read at 0x%0h from a context after its abort done", burst.address));
         read_queue[m_axi_arid].push_back(burst);
@@ -308,6 +341,7 @@ module fme_tb_axi_mem
         burst.beat = 0;
         burst.due = longint'(m_axi_awid);
         burst.error = write_error_at(burst.address, burst.address + 32 * addr_t'(burst.length) - 1);
+        burst.held = 1'b0;
         write_queue.push_back(burst);
       end
 
@@ -342,7 +376,11 @@ module fme_tb_axi_mem
       end
 
       // write response, in order within an ID because only the head of each queue is offered
-      if (m_axi_bvalid && m_axi_bready) void'(write_response[m_axi_bid].pop_front());
+      if (m_axi_bvalid && m_axi_bready) begin
+        void'(write_response[m_axi_bid].pop_front());
+        if (m_axi_bresp != 2'b00) write_errors_sent++;
+      end
+      if (m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || writes_pending()) last_write_activity = cycle;
       if (!(m_axi_bvalid && !m_axi_bready)) begin
         automatic int ready_ids[$];
         for (int id = 0; id < IDS; id++)

@@ -21,6 +21,10 @@ package fme_tb_pkg;
   addr_t read_error_once_lo[$];
   addr_t read_error_once_hi[$];
 
+  // ranges whose read bursts get no data until the host releases them
+  addr_t read_hold_lo[$];
+  addr_t read_hold_hi[$];
+
   // output buffers closed by an abort, and spans of an aborted context until its next submit
   addr_t write_fence_lo[$];
   addr_t write_fence_hi[$];
@@ -121,6 +125,10 @@ package fme_tb_pkg;
         return 1'b1;
       end
     return 1'b0;
+  endfunction
+
+  function automatic bit read_hold_at(addr_t first, addr_t last);
+    return in_ranges(first, last, read_hold_lo, read_hold_hi);
   endfunction
 
   function automatic bit write_error_at(addr_t first, addr_t last);

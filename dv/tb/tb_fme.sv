@@ -864,7 +864,7 @@ module tb_fme;
   // Tasks inlined by Verilator keep their string variables in the module, so host threads
   // waiting in one task at the same time would share them. Every task that holds a string
   // across a wait is kept out of line.
-  task automatic wait_completion(int ctx, longint poc, int statuses, int ctus, bit any_ctus);
+  task automatic wait_completion(int ctx, longint poc, int statuses, int ctus, bit any_ctus, int ctus_least);
     /* verilator no_inline_task */
     completion_t entry;
     string key = picture_key(ctx, poc);
@@ -882,10 +882,11 @@ module tb_fme;
       $display("completion: context %0d POC %0d status %0d with %0d CTUs done at cycle %0d", ctx, entry.poc,
                entry.status, entry.ctus_done, cycle);
     check(entry.poc == poc && statuses[entry.status] &&
-          (any_ctus ? ctus < 0 || entry.ctus_done < ctus : entry.ctus_done == ctus),
+          (any_ctus ? ctus < 0 || entry.ctus_done < ctus : entry.ctus_done == ctus) && entry.ctus_done >= ctus_least,
           $sformatf("completion of context %0d: POC %0d status %0d CTUs %0d, expected POC %0d status %0s CTUs %0s",
                     ctx, entry.poc, entry.status, entry.ctus_done, poc, status_names(statuses),
-                    !any_ctus ? $sformatf("%0d", ctus) : ctus < 0 ? "any" : $sformatf("below %0d", ctus)));
+                    !any_ctus ? $sformatf("%0d", ctus) : ctus < 0 ? "any" :
+                    ctus_least > 0 ? $sformatf("%0d to %0d", ctus_least, ctus - 1) : $sformatf("below %0d", ctus)));
     if (pictures.exists(key) && !pictures[key].completed && entry.poc == poc)
       check_failed_writes(key, entry.status, entry.ctus_done);
     if (pictures.exists(key) && !pictures[key].completed) begin
@@ -895,6 +896,49 @@ module tb_fme;
       pictures_outstanding--;
     end
   endtask
+
+  // A held read keeps its picture in flight. The host waits until the hold has caught a burst,
+  // or until a read of a given range is outstanding behind it.
+  longint unsigned hold_write_errors = 0;
+
+  task automatic wait_read_held();
+    host_waiting++;
+    while (memory_model.reads_held() == 0) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    host_waiting--;
+    $display("memory: read held at cycle %0d", cycle);
+  endtask
+
+  task automatic wait_read_issued(addr_t lo, addr_t hi);
+    host_waiting++;
+    while (!memory_model.reads_outstanding_at(lo, hi)) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    host_waiting--;
+    $display("memory: read of 0x%0h issued at cycle %0d", lo, cycle);
+  endtask
+
+  // The record writer reports a failed CTU after the response of its last record burst, so
+  // the host waits for a write error response and then for the write channels to go quiet.
+  task automatic wait_write_error_quiet(int cycles);
+    host_waiting++;
+    while (memory_model.write_errors_sent <= hold_write_errors ||
+           memory_model.cycle - memory_model.last_write_activity < longint'(cycles)) begin
+      @(posedge clk);
+      if (host_abort) return;
+    end
+    host_waiting--;
+    $display("memory: write error answered and writes quiet for %0d cycles at cycle %0d", cycles, cycle);
+  endtask
+
+  function automatic void release_held_reads();
+    int released = memory_model.release_reads();
+    check(released > 0, "a held read is released");
+    $display("memory: %0d held read bursts released at cycle %0d", released, cycle);
+  endfunction
 
   // first record of a picture has landed
   task automatic wait_notified(int ctx, longint poc);
@@ -1426,6 +1470,13 @@ module tb_fme;
     end
   endtask
 
+  // position of ".." in a count range, 0 when there is none
+  function automatic int range_split(string word);
+    for (int index = 1; index + 2 < word.len(); index++)
+      if (word.getc(index) == "." && word.getc(index + 1) == ".") return index;
+    return 0;
+  endfunction
+
   task automatic run_line(string path, int line_number, string line, output bit ended);
     string words[$];
     longint numbers[$];
@@ -1436,6 +1487,7 @@ module tb_fme;
       string command;
       bit ok = 1'b1;
       bit any_ctus = 1'b0;
+      int ctus_least = 0;
       int status = 0;
       command = words[0];
       if (verbose) $display("host: cycle %0d: %s", cycle, line.substr(0, line.len() - 2));
@@ -1449,6 +1501,14 @@ module tb_fme;
           any_ctus = 1'b1;
           number_ok = 1'b1;
           value = -1;
+        end else if (command == "wait" && index == 4 && range_split(words[index]) > 0) begin
+          // "a..b": any count from a to b
+          int split = range_split(words[index]);
+          bit low_ok;
+          any_ctus = 1'b1;
+          ctus_least = int'(parse_number(words[index].substr(0, split - 1), low_ok));
+          value = parse_number(words[index].substr(split + 2, words[index].len() - 1), number_ok) + 1;
+          number_ok &= low_ok && ctus_least >= 0 && value > ctus_least;
         end else if (command == "wait" && index == 4 && words[index].len() > 1 && words[index].getc(0) == "<") begin
           // "<n": any count below n, for pictures cut short
           any_ctus = 1'b1;
@@ -1484,6 +1544,11 @@ module tb_fme;
         "span":   ok &= numbers.size() == 3;
         "counters": ok &= numbers.size() == 0;
         "slverr_once": ok &= numbers.size() == 2;
+        "rhold":  ok &= numbers.size() == 2;
+        "rheld":  ok &= numbers.size() == 0;
+        "read_issued": ok &= numbers.size() == 2;
+        "write_error_quiet": ok &= numbers.size() == 1;
+        "rrelease": ok &= numbers.size() == 0;
         "end":    ok &= numbers.size() == 0;
         default:  ok = timing_arity(command, numbers.size());
       endcase
@@ -1548,7 +1613,8 @@ module tb_fme;
           submit(int'(numbers[0]), numbers[1], int'(numbers[2]), int'(numbers[3]), addr_t'(numbers[4]),
                  addr_t'(numbers[5]), addr_t'(numbers[6]), addr_t'(numbers[7]), addr_t'(numbers[8]),
                  addr_t'(numbers[9]), addr_t'(numbers[10]));
-        "wait": wait_completion(int'(numbers[0]), numbers[1], int'(numbers[2]), int'(numbers[3]), any_ctus);
+        "wait": wait_completion(int'(numbers[0]), numbers[1], int'(numbers[2]), int'(numbers[3]), any_ctus,
+                                ctus_least);
         "slverr": begin
           read_error_lo.push_back(addr_t'(numbers[0]));
           read_error_hi.push_back(addr_t'(numbers[1]));
@@ -1573,6 +1639,15 @@ module tb_fme;
           read_error_once_lo.push_back(addr_t'(numbers[0]));
           read_error_once_hi.push_back(addr_t'(numbers[1]));
         end
+        "rhold": begin
+          read_hold_lo.push_back(addr_t'(numbers[0]));
+          read_hold_hi.push_back(addr_t'(numbers[1]));
+          hold_write_errors = memory_model.write_errors_sent;
+        end
+        "rheld": wait_read_held();
+        "read_issued": wait_read_issued(addr_t'(numbers[0]), addr_t'(numbers[1]));
+        "write_error_quiet": wait_write_error_quiet(int'(numbers[0]));
+        "rrelease": release_held_reads();
         "end": ended = 1'b1;
         default: timing_run(command, numbers);
       endcase
@@ -1598,6 +1673,8 @@ module tb_fme;
     read_fence_lo.delete();
     read_fence_hi.delete();
     read_fence_ctx.delete();
+    read_hold_lo.delete();
+    read_hold_hi.delete();
     picture_notifies.delete();
     dut_written.delete();
     failed_writes.delete();
@@ -1744,6 +1821,8 @@ module tb_fme;
     check(mismatches == 0, $sformatf("end of run: %0d of %0d expected beats differ", mismatches, expected.size()));
     check(full_reads_held == 0, $sformatf("end of run: %0d full-resolution reads held by the window", full_reads_held));
     check(dec_reads_held == 0, $sformatf("end of run: %0d decimated reads held by the window", dec_reads_held));
+    check(memory_model.reads_held() == 0,
+          $sformatf("end of run: %0d read bursts still held by the memory", memory_model.reads_held()));
     if (undefined_records > 0)
       $display("note: %0d records rest on the data of a failed read and were not compared", undefined_records);
     if (skipped > 0)
