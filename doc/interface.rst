@@ -454,6 +454,12 @@ After a read error the completion carries the CTUs done, which equals the
 records in memory. The data beats of a failed read are used as they arrive,
 so the records of the CTU whose read failed, and of every later CTU of that
 picture, are written but undefined. Records of earlier CTUs are exact.
+The CTU whose source read failed had started, so it finishes and is counted
+with every CTU that started before the error reached the picture. A source
+read error at CTU ``r`` therefore leaves from ``r + 1`` CTUs done up to the
+CTU count. Every CTU is done, and the status is still READ_ERROR, when the
+last CTU had started before the error arrived, which an error on the last or
+the second-to-last CTU can do.
 
 A CTU is done when every write of it (motion field entry, decimated tile and
 record) has an OKAY response. The write responses of one picture return in
@@ -488,11 +494,18 @@ first, tests accept either status. A picture that ends with DEPENDENCY reports
 its CTUs done in the same way, but none of its records is guaranteed exact,
 because it may have read its predecessor's undefined output.
 
+A picture has failed when it ends with any status but OK. An aborted picture
+that was dispatched has therefore failed even with every CTU done, and a later
+picture that searches its decimated output ends with DEPENDENCY (section
+Descriptor). A descriptor that an abort retires before dispatch never ran and
+is no predecessor.
+
 A write to ABORT sets abort pending. The context starts no further CTUs of its
 pictures. CTUs already started complete and their records are written. Every
 descriptor between RING_HEAD and the RING_TAIL value at the time of the abort
 is read and retired with status ABORTED, and so is every picture in flight,
-with its CTUs done. Abort done is set, and abort pending cleared, when every
+with its CTUs done. A picture in flight that had started every CTU ends with
+ABORTED and all its CTUs done. Abort done is set, and abort pending cleared, when every
 such completion is posted, every write response of the context has arrived,
 and no read of the context is outstanding or still to be issued. A doorbell
 written while an abort is pending is kept, and its descriptors run after the

@@ -762,7 +762,7 @@ def descriptor_malformed(op):
 
 # A picture that fails while it runs is modelled in full, so the CTUs it did finish can be
 # compared. Where its CTUs done are known only to fall short of a bound n, the completion
-# gives them as -n.
+# gives them as -n, and where they lie between two counts, as the pair (least, most).
 
 # Reads a picture makes, each named as a case injects an error response on it.
 WINDOW_READS = ("ref0_full", "ref1_full", "ref0_dec", "ref1_dec", "colmv")
@@ -784,6 +784,23 @@ def status_codes(value):
     return frozenset([value])
 
 
+def ctus_range(least, most):
+    """CTUs done known to lie from least to most, as an exact count where the two meet."""
+    return least if least == most else (least, most)
+
+
+def ctus_exact(done):
+    """An exact count of CTUs done, or None for a bound or a range."""
+    return done if isinstance(done, int) and done >= 0 else None
+
+
+def ctus_text(done):
+    """CTUs done as the host script writes them: a count, "<n" or "least..most"."""
+    if isinstance(done, tuple):
+        return f"{done[0]}..{done[1]}"
+    return str(done) if done >= 0 else f"<{-done}"
+
+
 def status_text(value):
     """A completion status as the host script writes it."""
     return "|".join(str(code) for code in sorted(status_codes(value)))
@@ -798,9 +815,13 @@ def injected_outcome(op, ref_use, colmv_use, count, events=()):
     write, and write responses of a picture return in order, so a write error alone leaves
     exactly the CTUs before that CTU done. A source read error at a later CTU changes nothing,
     because every CTU before the failed read had started and finishes. With any other event the
-    earliest failing CTU may never start, so the count is only bounded by it. Without a write
-    error a window or field error can land after the last CTU has started, so the count is
-    bounded by -(count + 1), and the source, abort and dependency outcomes by -count.
+    earliest failing CTU may never start, so the count is only bounded by it, unless the case
+    holds the other event back until the write error has reached the picture ("write_first").
+
+    Without a write error any event can land after the last CTU has started, so the count is at
+    most the CTU count. The CTU whose source read failed has started, so it finishes, and with
+    "source_fault_late" the case holds that read back until the next CTU has started as well. An
+    abort that the case holds until CTU "abort_after" has started leaves every CTU up to it done.
     """
     names = set(events)
     read = op.get("read_fault")
@@ -831,10 +852,17 @@ def injected_outcome(op, ref_use, colmv_use, count, events=()):
     status = status_value(names)
     if first_write is not None:
         others = names - {"WRITE_ERROR"}
+        if op.get("write_first"):
+            return STATUS["WRITE_ERROR"], first_write
         if not others or (others == {"READ_ERROR"} and read is None and source > first_write):
             return status, first_write
         return status, -(first_write + 1)
-    return status, -(count + 1) if read is not None else -count
+    if names == {"READ_ERROR"} and read is None:
+        started = source + 2 if op.get("source_fault_late") else source + 1
+        return status, ctus_range(min(started, count), count)
+    if names == {"ABORTED"} and op.get("abort_after") is not None:
+        return status, ctus_range(op["abort_after"] + 1, count)
+    return status, -(count + 1)
 
 
 def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, contexts=None):
@@ -937,7 +965,7 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
             picture.status, picture.done = status, done
             # a picture cut short at an unknown CTU keeps every beat, and the testbench drops those past
             # the CTUs done of its completion
-            picture.exact_ctus = done if done >= 0 else geometry.count
+            picture.exact_ctus = done if ctus_exact(done) is not None else geometry.count
             for ctu in picture.results:
                 field = motion_field_bytes(ctu.field)
                 for k in range(16):
@@ -956,9 +984,9 @@ def run_jobs(operations, planes, fields=None, max_width=1920, max_height=1080, c
             failed = None if STATUS["OK"] in codes and len(codes) > 1 else status != STATUS["OK"]
             ctx.last_failed = failed is not False
             # A picture that the host's abort can end may never have been dispatched, unless the
-            # case injects an error on its own transfers.
+            # case injects an error on its own transfers or holds the abort until it has started.
             faulted = any(op.get(key) is not None for key in ("read_fault", "source_fault", "write_faults"))
-            if STATUS["ABORTED"] not in codes or faulted:
+            if STATUS["ABORTED"] not in codes or faulted or op.get("dispatched"):
                 ctx.ran = (ctx.ran + [(dec_base, field_base, failed)])[-2:]
             # a picture that searched nothing leaves a field of zero vectors, which the next one does not use
             ctx.last_searched = any(ref_use)

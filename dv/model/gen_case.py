@@ -25,6 +25,7 @@ DEFAULTS = {
     "descriptor_error": [], "window_error": None, "write_error": None, "rejected_commit": None,
     "dummy_commit": False, "steer": [], "steer_last": None, "doorbell_in_abort": False, "after_notify": False,
     "commit_pair": None, "wait_notified": None, "before_enable": False, "recommits": 0, "counters": False,
+    "order": None,
 }
 
 CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps",
@@ -170,6 +171,20 @@ def expected_status(phase, k):
     return expect or "OK"
 
 
+# Orders of events that a phase fixes by holding one source read of a picture back. The read
+# orders hold its failed source read, the abort orders a read of its first picture.
+READ_ORDERS = ("write_then_read", "started_then_read")
+ABORT_ORDERS = ("write_then_abort", "started_then_abort")
+
+
+def source_burst(src, geometry, ctu, last=False):
+    """First and last byte of the first or the last source burst of a CTU."""
+    cy = ctu // geometry.cols
+    rows = min(64, geometry.height - 64 * cy)
+    start = src + 8192 * ctu + (512 * (rows // 4 - 1) if last else 0)
+    return start, start + 511
+
+
 # statuses of descriptors that may never have run
 NOT_RUN = {model.STATUS[name] for name in ("EPOCH_ERROR", "ABORTED", "DESC_READ")}
 
@@ -199,6 +214,13 @@ def context_program(fields, phases, layout, rng, scratch):
         geometry = model.Geometry(width, height)
         rx, ry = phase["range"]
         lines = setup if number == 0 else program
+        order = phase["order"]
+        if order is not None and order not in READ_ORDERS + ABORT_ORDERS:
+            raise ValueError(f"unknown order {order}")
+        if order in READ_ORDERS and not phase["read_error"]:
+            raise ValueError(f"{order} needs a read_error")
+        if order in ABORT_ORDERS and (not phase["abort"] or phase["doorbell_in_abort"]):
+            raise ValueError(f"{order} needs an abort that waits for abort done")
         if phase["after_notify"] and previous_phase:
             # the retune is staged once the previous epoch is bound
             program.append(f"notified {ctx} {previous_phase[0]['poc']}")
@@ -267,7 +289,8 @@ def context_program(fields, phases, layout, rng, scratch):
             phase_pictures.append(entry)
             # Pictures that may never have run serve no later picture. A failed write shows that
             # the picture ran, whatever else ended it.
-            entry["ran"] = bool(write_faults) or not model.status_codes(status) & NOT_RUN
+            entry["ran"] = (bool(write_faults) or not model.status_codes(status) & NOT_RUN
+                            or (k == 0 and phase["order"] == "started_then_abort"))
             good = [p for p in pictures[first_index:-1] if not p["bad"] and p["ran"]]
             previous = [good[-1 - d] if len(good) > d else None for d in (0, 1)]
             entry["reference"] = previous[0]
@@ -307,12 +330,43 @@ def context_program(fields, phases, layout, rng, scratch):
                 colmv = junk
             # injected error responses, each read range failing once
             faults = {}
+            held_release = []
             if phase["read_error"] and phase["read_error"][0] == k:
                 ctu = phase["read_error"][1]
                 if not 0 < ctu < geometry.count:
                     raise ValueError("read_error names a CTU outside 1 to the CTU count")
-                program.append(f"slverr_once 0x{src + 8192 * ctu:x} 0x{src + 8192 * ctu + 511:x}")
+                first, last = source_burst(src, geometry, ctu)
+                if phase["order"] == "write_then_read":
+                    if not write_faults or min(fault[1] for fault in write_faults) >= ctu:
+                        raise ValueError("write_then_read needs a failed write of a CTU before the failed read")
+                    program.append(f"rhold 0x{first:x} 0x{last:x}")
+                    held_release = ["write_error_quiet 64", "rrelease"]
+                    faults["write_first"] = True
+                elif phase["order"] == "started_then_read":
+                    # the last burst, so the CTU's other bursts leave room for the next CTU's reads
+                    if ctu + 1 >= geometry.count:
+                        raise ValueError("started_then_read needs a CTU after the failed read")
+                    first, last = source_burst(src, geometry, ctu, last=True)
+                    following = source_burst(src, geometry, ctu + 1)
+                    program.append(f"rhold 0x{first:x} 0x{last:x}")
+                    held_release = [f"read_issued 0x{following[0]:x} 0x{following[1]:x}", "rrelease"]
+                    faults["source_fault_late"] = True
+                program.append(f"slverr_once 0x{first:x} 0x{last:x}")
                 faults["source_fault"] = ctu
+            if k == 0 and phase["order"] in ABORT_ORDERS:
+                if phase["order"] == "write_then_abort":
+                    if not write_faults:
+                        raise ValueError("write_then_abort needs a failed write in the first picture")
+                    held = min(fault[1] for fault in write_faults) + 1
+                    faults["write_first"] = True
+                else:
+                    held = geometry.count - 1
+                    faults["dispatched"] = True
+                    faults["abort_after"] = held
+                if held >= geometry.count:
+                    raise ValueError(f"{phase['order']} holds CTU {held} of a picture of {geometry.count} CTUs")
+                first, last = source_burst(src, geometry, held)
+                program.append(f"rhold 0x{first:x} 0x{last:x}")
             if phase["steer_last"] and phase["steer_last"][0] == "commit_staged" and k + 1 == len(planes):
                 # this picture carries a staged epoch, which the steered commit below replaces
                 program.append(f"commit {ctx}")
@@ -339,6 +393,7 @@ def context_program(fields, phases, layout, rng, scratch):
                 raise ValueError("descriptor and window errors need the doorbell after each completion")
             program.append(f"submit {ctx} {poc} {entry['qp']} {flags} 0x{src:x} 0x{refs[0]:x} 0x{refs[1]:x} "
                            f"0x{decs[0]:x} 0x{decs[1]:x} 0x{colmv:x} 0x{out:x}")
+            program.extend(held_release)
             operation = {"op": "submit", "ctx": ctx, "poc": poc, "qp": entry["qp"], "flags": flags,
                          "src": src, "ref": refs, "ref_dec": decs, "colmv": colmv, "out": out}
             operation.update(faults)
@@ -382,8 +437,16 @@ def context_program(fields, phases, layout, rng, scratch):
         if phase["replaced"]:
             replaced_pending = True
         if phase["abort"]:
-            program.append(f"notified {ctx} {phase_pictures[0]['poc']}")
+            if phase["order"] == "write_then_abort":
+                program.append("write_error_quiet 64")
+            elif phase["order"] == "started_then_abort":
+                program.append("rheld")
+            else:
+                program.append(f"notified {ctx} {phase_pictures[0]['poc']}")
             program.append(f"abort {ctx}")
+            if phase["order"] in ABORT_ORDERS:
+                # the held read keeps the first picture in flight until the abort has reached it
+                program.extend(["idle 100", "rrelease"])
             if phase["doorbell_in_abort"]:
                 # the next phase rings its doorbell while the abort is pending
                 abort_kept_pending = True
@@ -476,9 +539,10 @@ def counter_checks(operations, completions, beats):
     and otherwise the testbench checks it against its own count of W handshakes.
     """
     lines = []
-    if all(c[3] >= 0 for c in completions):
-        lines.append(f"read 0x{CNT_CTUS:03x} {sum(c[3] for c in completions)} 0xFFFFFFFF")
-    if any(c[3] < 0 for c in completions) or any(op.get("write_faults") for op in operations):
+    exact = [model.ctus_exact(c[3]) for c in completions]
+    if None not in exact:
+        lines.append(f"read 0x{CNT_CTUS:03x} {sum(exact)} 0xFFFFFFFF")
+    if None in exact or any(op.get("write_faults") for op in operations):
         lines.append("counters")
     else:
         lines.append(f"read 0x{CNT_WR_BEATS:03x} {len(beats)} 0xFFFFFFFF")
@@ -550,7 +614,7 @@ def build(case, programs, out_dir, check, write=True):
     def resolve(line):
         if isinstance(line, tuple):
             c = outcome[(line[1], line[2])]
-            return f"wait {c[0]} {c[1]} {model.status_text(c[2])} {c[3] if c[3] >= 0 else f'<{-c[3]}'}"
+            return f"wait {c[0]} {c[1]} {model.status_text(c[2])} {model.ctus_text(c[3])}"
         return line
 
     final_host = ["read 0x000 0x464D4531 0xFFFFFFFF"]

@@ -408,7 +408,8 @@ def build(case, plans, run, drawer, out_dir):
     def resolve(line):
         if isinstance(line, tuple):
             c = outcome[(line[1], line[2])]
-            return f"wait {c[0]} {c[1]} {model.status_text(c[2])} {c[3] if c[3] >= 0 else '*'}"
+            done = model.ctus_exact(c[3])
+            return f"wait {c[0]} {c[1]} {model.status_text(c[2])} {'*' if done is None else done}"
         return line
 
     build_word = BUILD_CONTEXTS[case["build"]] | BUILD_ENGINES[case["build"]] << 8

@@ -404,7 +404,12 @@ def test_injected_outcomes():
     both = (status["READ_ERROR"], status["WRITE_ERROR"])
     assert model.injected_outcome({"read_fault": "ref1_dec"}, [1, 1], False, 6) == (status["READ_ERROR"], -7)
     assert model.injected_outcome({"read_fault": "colmv"}, [0, 0], True, 6) == (status["READ_ERROR"], -7)
-    assert model.injected_outcome({"source_fault": 3}, [0, 0], False, 6) == (status["READ_ERROR"], -6)
+    # the CTU whose source read failed has started and finishes, and later ones may have started
+    assert model.injected_outcome({"source_fault": 3}, [0, 0], False, 6) == (status["READ_ERROR"], (4, 6))
+    assert model.injected_outcome({"source_fault": 4}, [0, 0], False, 6) == (status["READ_ERROR"], (5, 6))
+    assert model.injected_outcome({"source_fault": 5}, [0, 0], False, 6) == (status["READ_ERROR"], 6)
+    assert model.injected_outcome({"source_fault": 4, "source_fault_late": True}, [0, 0], False,
+                                  6) == (status["READ_ERROR"], 6)
     assert model.injected_outcome({"write_faults": [(5, "record")]}, [0, 0], False, 6) == (status["WRITE_ERROR"], 5)
     assert model.injected_outcome({"write_faults": [(0, "tile")]}, [0, 0], False, 6) == (status["WRITE_ERROR"], 0)
     assert model.injected_outcome({}, [1, 1], True, 6) is None
@@ -420,7 +425,16 @@ def test_injected_outcomes():
                                   {"ABORTED"}) == ((status["ABORTED"], status["WRITE_ERROR"]), -2)
     assert model.injected_outcome({"write_faults": [(0, "field")]}, [1, 1], True, 6,
                                   {"DEPENDENCY"}) == ((status["WRITE_ERROR"], status["DEPENDENCY"]), -1)
-    assert model.injected_outcome({}, [1, 0], False, 6, {"DEPENDENCY"}) == (status["DEPENDENCY"], -6)
+    assert model.injected_outcome({}, [1, 0], False, 6, {"DEPENDENCY"}) == (status["DEPENDENCY"], -7)
+    # an abort can land after the last CTU has started, unless the case fixes where it lands
+    assert model.injected_outcome({}, [1, 0], False, 6, {"ABORTED"}) == (status["ABORTED"], -7)
+    assert model.injected_outcome({"abort_after": 5}, [1, 0], False, 6, {"ABORTED"}) == (status["ABORTED"], 6)
+    assert model.injected_outcome({"abort_after": 2}, [1, 0], False, 6, {"ABORTED"}) == (status["ABORTED"], (3, 6))
+    # a write error that the case lets reach the picture first sets the status alone
+    assert model.injected_outcome({"write_faults": [(1, "record")], "source_fault": 2, "write_first": True},
+                                  [0, 0], False, 6) == (status["WRITE_ERROR"], 1)
+    assert model.injected_outcome({"write_faults": [(1, "record")], "write_first": True}, [0, 0], False, 6,
+                                  {"ABORTED"}) == (status["WRITE_ERROR"], 1)
     for op in ({"write_faults": [(6, "record")]}, {"write_faults": [(1, "descriptor")]}, {"read_fault": "source"},
                {"read_fault": "ref1_full"}, {"read_fault": "colmv"}, {"source_fault": 0}, {"source_fault": 6}):
         try:
@@ -462,7 +476,14 @@ def test_dependency_outcomes():
     # searching the failed predecessor's output
     completions = dependency_run({"write_faults": [(1, "record")]}, 1)
     assert completions[1][2:] == (status["WRITE_ERROR"], 1)
-    assert completions[2][2:] == (status["DEPENDENCY"], -2)
+    assert completions[2][2:] == (status["DEPENDENCY"], -3)
+    # an aborted predecessor has failed once it is known to have run, and is left out otherwise
+    completions = dependency_run({"expect": "ABORTED", "dispatched": True, "abort_after": 1}, 1)
+    assert completions[1][2:] == (status["ABORTED"], 2)
+    assert completions[2][2:] == (status["DEPENDENCY"], -3)
+    completions = dependency_run({"expect": "ABORTED"}, 1)
+    assert completions[1][2:] == (status["ABORTED"], -3)
+    assert completions[2][2:] == (status["OK"], 2)
     # searching only the picture before it, whose output is exact, and taking the failed field
     completions = dependency_run({"write_faults": [(1, "record")]}, 6)
     assert completions[2][2:] == ((status["OK"], status["DEPENDENCY"]), -3)
