@@ -58,6 +58,14 @@ write error and read error in one picture        write_error_read_error      ``c
                                                                              ``cov_write_error``
 write error in a picture that is then aborted,   write_error_abort           ``cov_status_aborted``,
 and its successor ending with DEPENDENCY                                     ``cov_write_error``
+write error reaching a picture before a later    write_first_read_error      ``cov_write_error_before_source_error``
+CTU's source read error
+write error reaching a running picture before    write_first_abort           ``cov_write_error_before_abort``
+an abort of its context
+source read error on the second-to-last or last  read_error_second_last      ``cov_status_read_error``
+CTU, leaving every CTU done
+abort of a picture that has started every CTU,   abort_all_started           ``cov_status_aborted``,
+and its successor ending with DEPENDENCY                                     ``cov_status_dependency``
 write error with successors that search its      write_error_dependency      ``cov_status_dependency``,
 output, one of them failing a write of its own                               ``cov_write_error``
 successor tied to a failed write by the          write_error_dependency      ``cov_status_dependency``
@@ -143,7 +151,23 @@ and the CTUs done that hold whichever event comes first. The CTUs done are
 exact when the write error is alone or the failed source read belongs to a
 later CTU, because every CTU before that read has started and finishes.
 Otherwise the earliest CTU with a failed write may never start, and the CTUs
-done are only held below it. A successor that reads a failed predecessor's
+done are only held below it. write_first_read_error and write_first_abort fix
+the order instead. The testbench memory holds one source read of the picture
+(``rhold``) until the write error has been answered and no write has moved for
+64 cycles, and only then releases it with its error, or writes the abort and
+releases it 100 cycles later. The held read keeps the picture in flight, so
+the model expects WRITE_ERROR alone with exactly the CTUs before the failed
+write done.
+
+After a source read error at CTU ``r`` the model holds the CTUs done from
+``r + 1`` to the CTU count, because that CTU had started. In
+read_error_second_last the memory holds the failed last burst of CTU 4 until
+the first read of CTU 5 is outstanding, so all six CTUs must be done. In
+abort_all_started the host aborts while the first read of the last CTU is
+held, so the picture is known to have run, must end with ABORTED and every
+CTU done, and its successor must end with DEPENDENCY. A picture that only an
+abort ended counts as never run elsewhere, because it may have been retired
+before dispatch, so no case lets a later picture read its output. A successor that reads a failed predecessor's
 co-located field but searches no failed output ends with DEPENDENCY when it
 was dispatched before the failure and with OK otherwise, so the model accepts
 both, and its records are compared only in the second case.
@@ -196,6 +220,10 @@ point                                    builds  condition
 ``cov_read_error_dec_window``            both    an error beat to client 3 for a decimated window
 ``cov_read_error_colmv``                 both    an error beat to client 3 for a co-located field
 ``cov_write_error``                      both    an error write response
+``cov_write_error_before_source_error``  both    a source read error beat of a picture already failed
+                                                 after a write error response of its own
+``cov_write_error_before_abort``         both    an ABORT write while a picture of its context is in
+                                                 flight, failed after a write error response
 ``cov_reads_outstanding_max``            both    16 read bursts outstanding
 ``cov_window_left_edge``                 both    a full-resolution row read left of column 0
 ``cov_window_top_edge``                  both    a full-resolution row read above row 0

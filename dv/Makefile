@@ -23,7 +23,8 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      coarse_range_y36 coarse_bottom_row coarse_narrow_x dependency_chain \
                      descriptor_read_error window_read_errors write_error_last write_error_middle commit_rejected \
                      stale_epoch register_port all_contexts_busy write_error_read_error write_error_abort \
-                     write_error_dependency
+                     write_error_dependency write_first_read_error write_first_abort read_error_second_last \
+                     abort_all_started
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc

@@ -12,10 +12,25 @@ module fme_cover_points
     input logic notify_valid,
     input logic notify_ready,
     input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [AXI_ID_W-1:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic m_axi_arvalid,
     input logic m_axi_arready,
+    input logic [AXI_ID_W-1:0] m_axi_arid,
+    input logic [AXI_ADDR_W-1:0] m_axi_araddr,
     input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic [AXI_ID_W-1:0] m_axi_rid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1:0] m_axi_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic m_axi_rlast,
+    input logic s_axil_awvalid,
+    input logic s_axil_awready,
+    input logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
     input logic s_axil_arvalid,
     input logic s_axil_arready,
     input logic s_axil_wvalid,
@@ -62,6 +77,9 @@ module fme_cover_points
 );
 
   localparam int FieldBytes = 512;
+  localparam int SourceTileBytes = 8192;
+  localparam logic [AXIL_ADDR_W-1:0] ContextBase = AXIL_ADDR_W'('h1000);
+  localparam logic [9:0] AbortOffset = 10'h038;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -230,6 +248,117 @@ module fme_cover_points
   cov_all_contexts_busy :
   cover property (&contexts_busy);
 
+  // a write error that reaches its picture ahead of a source read error or an abort
+  // Write IDs name the picture slot. A source burst belongs to the slot whose source plane
+  // holds its address, and its beats return in AR order.
+  logic [SLOT_COUNT-1:0] slot_write_failed;
+  logic                  source_request_found;
+  logic [SLOT_W-1:0]     source_request_slot;
+  logic [SLOT_W:0]       source_slot_queue[$];
+  logic [SLOT_W:0]       source_beat_slot;
+  logic                  source_error_after_write;
+
+  always_comb begin
+    source_request_found = 1'b0;
+    source_request_slot  = '0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (job_slot_state[slot].busy && m_axi_araddr >= job_slot_cfg[slot].src_addr &&
+          m_axi_araddr < job_slot_cfg[slot].src_addr +
+              AXI_ADDR_W'(SourceTileBytes) * AXI_ADDR_W'(job_slot_cfg[slot].ctu_count)) begin
+        source_request_found = 1'b1;
+        source_request_slot  = SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    source_beat_slot = '0;
+    if (source_slot_queue.size() != 0) begin
+      source_beat_slot = source_slot_queue[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_write_failed <= '0;
+      source_slot_queue.delete();
+    end else begin
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        if (!job_slot_state[slot].busy) begin
+          slot_write_failed[slot] <= 1'b0;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00) begin
+        slot_write_failed[m_axi_bid[SLOT_W-1:0]] <= 1'b1;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == AXI_ID_W'(RD_CLIENT_SOURCE) && m_axi_rlast &&
+          source_slot_queue.size() != 0) begin
+        void'(source_slot_queue.pop_front());
+      end
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == AXI_ID_W'(RD_CLIENT_SOURCE)) begin
+        source_slot_queue.push_back({source_request_found, source_request_slot});
+      end
+    end
+  end
+
+  assign source_error_after_write = m_axi_rvalid && m_axi_rready &&
+      m_axi_rid == AXI_ID_W'(RD_CLIENT_SOURCE) && m_axi_rresp[1] && source_beat_slot[SLOT_W] &&
+      slot_write_failed[source_beat_slot[SLOT_W-1:0]] &&
+      job_slot_state[source_beat_slot[SLOT_W-1:0]].failed;
+
+  cov_write_error_before_source_error :
+  cover property (source_error_after_write);
+
+  // A register write is applied once both its address and its data have arrived.
+  logic                   register_aw_held;
+  logic                   register_w_held;
+  logic [AXIL_ADDR_W-1:0] register_aw_addr;
+  logic                   register_write;
+  logic [AXIL_ADDR_W-1:0] register_write_addr;
+  logic [AXIL_ADDR_W-1:0] context_offset;
+  logic                   abort_write;
+  logic                   abort_after_write_error;
+
+  assign register_write = (register_aw_held || (s_axil_awvalid && s_axil_awready)) &&
+      (register_w_held || (s_axil_wvalid && s_axil_wready));
+  assign register_write_addr = s_axil_awvalid && s_axil_awready ? s_axil_awaddr : register_aw_addr;
+  assign context_offset = register_write_addr - ContextBase;
+  assign abort_write = register_write && register_write_addr >= ContextBase &&
+      int'(context_offset[AXIL_ADDR_W-1:10]) < CONTEXTS && context_offset[9:0] == AbortOffset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      register_aw_held <= 1'b0;
+      register_w_held  <= 1'b0;
+      register_aw_addr <= '0;
+    end else if (register_write) begin
+      register_aw_held <= 1'b0;
+      register_w_held  <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        register_aw_held <= 1'b1;
+        register_aw_addr <= s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        register_w_held <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    abort_after_write_error = 1'b0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (abort_write && job_slot_state[slot].busy && !job_slot_state[slot].ended &&
+          job_slot_state[slot].failed && slot_write_failed[slot] &&
+          job_slot_cfg[slot].ctx == context_offset[10+:CTX_W]) begin
+        abort_after_write_error = 1'b1;
+      end
+    end
+  end
+
+  cov_write_error_before_abort :
+  cover property (abort_after_write_error);
+
   // requests that meet at the ports
   cov_notify_stall_with_response :
   cover property (notify_valid && !notify_ready && m_axi_bvalid);
@@ -247,10 +376,21 @@ bind fme_top fme_cover_points #(
     .notify_valid(notify_valid),
     .notify_ready(notify_ready),
     .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
     .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rresp(m_axi_rresp),
     .m_axi_rlast(m_axi_rlast),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr(s_axil_awaddr),
     .s_axil_arvalid(s_axil_arvalid),
     .s_axil_arready(s_axil_arready),
     .s_axil_wvalid(s_axil_wvalid),
