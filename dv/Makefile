@@ -130,7 +130,7 @@ RANDOM_WRITE_ERROR_large ?= 22
 RANDOM_WRITE_ERROR_small ?= 26
 RANDOM_STEPS  = $(foreach build,$(BUILDS),$(foreach seed,$(SEEDS) $(RANDOM_EXTRA_$(build)),$(build)-random-$(seed)))
 
-.PHONY: mutant-top test test-steps test-full perf perf-build perf-steps perf-quick perf-release random \
+.PHONY: mutant-top model test test-steps test-full perf perf-build perf-steps perf-quick perf-release random \
         random-steps timing timing-steps generate verilate sims unit summary clean-results
 
 test:
@@ -324,6 +324,10 @@ unit: $(addprefix unit-,$(notdir $(UNIT_DIRS)))
 $(addprefix unit-,$(notdir $(UNIT_DIRS))): unit-%:
 	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$@.log plain $(STEP_LIMIT) dv/scripts/run_unit.sh dv/unit/$*
 
+# the reference model's own unit test
+model:
+	@cd $(ROOT) && $(STEP) model $(TESTS_DIR)/model.log tb $(STEP_LIMIT) python3 dv/model/test_model.py
+
 summary:
 	@cd $(ROOT) && dv/scripts/summary.sh $(RESULTS) $(KNOWN_ISSUES) $(PERF_KNOWN)
 
@@ -333,5 +337,5 @@ SLOW_STEPS ?= perf-large perf-small small-pan_testsrc large-$(RESET_CASE)-reset 
 STEP_NAMES  = $(CASE_STEPS) $(addprefix perf-,$(PERF_BUILDS)) $(addprefix unit-,$(notdir $(UNIT_DIRS))) \
               large-$(RESET_CASE)-reset
 
-test-steps: verilate $(filter $(STEP_NAMES),$(SLOW_STEPS)) perf-steps perf-quick unit sims timing-steps \
-            random-steps
+test-steps: verilate $(filter $(STEP_NAMES),$(SLOW_STEPS)) perf-steps perf-quick unit model sims \
+            timing-steps random-steps
