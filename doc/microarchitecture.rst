@@ -1294,7 +1294,9 @@ takes them.
 
 The burst FIFO holds a burst from its first beat until its response, so
 with a write-response latency of 200 cycles it holds about two CTUs of
-bursts. The record writer's testbench measured the cycles in which an input
+bursts. The depths of the burst and notify FIFOs are the parameters
+``BURST_DEPTH`` (16) and ``CTU_DEPTH`` (8), which only the formal proofs
+change. The record writer's testbench measured the cycles in which an input
 beat waited for burst or notify room, with 155 CTUs (10,671 to 11,231 beats)
 a run and a write-response latency of 200 cycles.
 

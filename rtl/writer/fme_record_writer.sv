@@ -1,6 +1,13 @@
 module fme_record_writer
   import fme_pkg::*;
-(
+#(
+    // Sixteen bursts hold about two CTUs at a 200-cycle write-response latency, which one
+    // CTU per 1,400 cycles never fills, so the queue is left unsized for back-to-back CTUs.
+    // The proofs shrink both queues, and every build keeps these values. BURST_DEPTH must
+    // be a power of two, because the per-slot sequence numbers wrap at it.
+    parameter int BURST_DEPTH = 16,
+    parameter int CTU_DEPTH   = 8
+) (
     input logic clk,
     input logic rst_n,
 
@@ -45,11 +52,9 @@ module fme_record_writer
     output logic [CTU_INDEX_W-1:0] notify_ctu
 );
 
-  // Sixteen bursts hold about two CTUs at a 200-cycle write-response latency, which one CTU
-  // per 1,400 cycles never fills, so the FIFO is left unsized for back-to-back CTUs.
-  localparam int BurstDepth = 16;
+  localparam int BurstDepth = BURST_DEPTH;
   localparam int SeqW = $clog2(BurstDepth);
-  localparam int CtuDepth = 8;
+  localparam int CtuDepth = CTU_DEPTH;
   localparam int CtuCountW = $clog2(CtuDepth + 1);
   localparam int BeatW = 7;
   localparam int OffsetW = CTU_INDEX_W + 12;
