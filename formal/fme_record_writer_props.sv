@@ -7,9 +7,13 @@ module fme_record_writer_props
     parameter bit CHECK_NOTIFY = 1'b1,
     parameter bit CUT_RETIRE   = 1'b0,
     parameter bit LEMMAS       = 1'b1,
+    parameter bit COVER_REACH  = 1'b0,
     parameter int LEAVES_MAX   = 64,
     parameter int SLOTS_USED   = SLOT_COUNT,
-    parameter int INDEX_W      = CTU_INDEX_W
+    parameter int INDEX_W      = CTU_INDEX_W,
+    parameter int BURST_DEPTH  = 16,
+    parameter int CTU_DEPTH    = 8,
+    parameter int OPEN_W       = 7
 ) (
     input logic clk,
 
@@ -40,7 +44,11 @@ module fme_record_writer_props
 );
 
   localparam int BeatW = 7;
-  localparam int OpenW = 7;
+  localparam int OpenW = OPEN_W;
+  localparam int BurstPtrW = $clog2(BURST_DEPTH);
+  localparam int CtuPtrW = $clog2(CTU_DEPTH);
+  localparam int SlotLsb = 1 + BurstPtrW;
+  localparam int FirstBit = SlotLsb + SLOT_W;
 
   typedef enum logic [1:0] {
     PHASE_MFIELD,
@@ -135,12 +143,12 @@ module fme_record_writer_props
   logic      [      OpenW-1:0] ctu_bpos_q;
   logic      [      OpenW-1:0] ctu_pushed_q;
   logic      [      OpenW-1:0] ctu_left_q;
-  logic                        burst_valid           [        16];
-  logic      [     SLOT_W-1:0] burst_slot            [        16];
-  logic      [            3:0] burst_seq             [        16];
-  logic                        burst_end             [        16];
-  logic      [      OpenW-1:0] burst_older_same      [        16];
-  logic                        burst_answered        [        16];
+  logic                        burst_valid           [BURST_DEPTH];
+  logic      [     SLOT_W-1:0] burst_slot            [BURST_DEPTH];
+  logic      [  BurstPtrW-1:0] burst_seq             [BURST_DEPTH];
+  logic                        burst_end             [BURST_DEPTH];
+  logic      [      OpenW-1:0] burst_older_same      [BURST_DEPTH];
+  logic                        burst_answered        [BURST_DEPTH];
   logic      [      OpenW-1:0] slot_entries          [SLOT_COUNT];
   logic      [      OpenW-1:0] ahead_unanswered;
   logic      [      OpenW-1:0] own_unanswered;
@@ -162,6 +170,8 @@ module fme_record_writer_props
   logic      [      OpenW-1:0] burst_tail;
   logic      [      OpenW-1:0] head_retired_q;
   logic                        burst_runs_ok;
+  logic                        ctu_mark_failed;
+  logic                        mark_failed_q;
 
   // reset in the first cycle only
   logic                        reset_done_q = 1'b0;
@@ -183,7 +193,10 @@ module fme_record_writer_props
     dec_rw_beat.data[24+:BeatW] = beat_leaves;
   end
 
-  fme_record_writer u_writer (
+  fme_record_writer #(
+      .BURST_DEPTH(BURST_DEPTH),
+      .CTU_DEPTH  (CTU_DEPTH)
+  ) u_writer (
       .clk                  (clk),
       .rst_n                (rst_n),
       .job_slot_cfg         (job_slot_cfg),
@@ -464,6 +477,30 @@ module fme_record_writer_props
     end
   end
 
+  // Reach cover: a CTU failed by its slot's mark alone, then a CTU of the slot's next
+  // picture acknowledged without an error. The stream is pinned so that the cover is found
+  // fast, and any trace of it is a trace of the acks task.
+  assign ctu_mark_failed = ctu_armed_q && !ctu_acked_q && rw_job_ctu_done_valid &&
+      ctu_ack_ahead_q == '0 && rw_job_ctu_done_error && !ctu_err_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_failed_q <= 1'b0;
+    end else if (ctu_mark_failed) begin
+      mark_failed_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && COVER_REACH) begin
+      assume (dec_rw_beat_valid && notify_ready);
+      assume (u_writer.aw_fifo_ready && u_writer.w_fifo_ready);
+      assume (wr_b_valid == (slot_complete_q[0] != '0) && wr_b_id == '0);
+      cover (mark_failed_q && rw_job_ctu_done_valid && rw_job_ctu_done_slot == ctu_slot_q &&
+             !rw_job_ctu_done_error);
+    end
+  end
+
   // Helpers of the notify lemmas: the tracked CTU's place in the notify queue, a CTU
   // whose last burst is not yet planned, and counts over the queues.
   always @(posedge clk) begin
@@ -510,16 +547,17 @@ module fme_record_writer_props
     for (int s = 0; s < SLOT_COUNT; s++) begin
       slot_entries[s] = '0;
     end
-    for (int i = 0; i < 16; i++) begin
-      logic [7:0] entry;
-      entry = u_writer.u_burst_fifo.fifo_entry_q[4'(u_writer.u_burst_fifo.fifo_read_ptr_q+4'(i))];
+    for (int i = 0; i < BURST_DEPTH; i++) begin
+      logic [FirstBit:0] entry;
+      entry = u_writer.u_burst_fifo.fifo_entry_q[BurstPtrW'(u_writer.u_burst_fifo.fifo_read_ptr_q +
+                                                           BurstPtrW'(i))];
       burst_valid[i] = i < 32'(u_writer.u_burst_fifo.fifo_count_q);
-      burst_slot[i] = entry[6:5];
-      burst_seq[i] = entry[4:1];
+      burst_slot[i] = entry[SlotLsb+:SLOT_W];
+      burst_seq[i] = entry[1+:BurstPtrW];
       burst_end[i] = entry[0];
-      burst_older_same[i] = slot_entries[entry[6:5]];
+      burst_older_same[i] = slot_entries[entry[SlotLsb+:SLOT_W]];
       if (burst_valid[i]) begin
-        slot_entries[entry[6:5]] = slot_entries[entry[6:5]] + 1'b1;
+        slot_entries[entry[SlotLsb+:SLOT_W]] = slot_entries[entry[SlotLsb+:SLOT_W]] + 1'b1;
       end
     end
     ahead_unanswered = '0;
@@ -529,7 +567,7 @@ module fme_record_writer_props
     own_slot_ok = 1'b1;
     own_end_ok = 1'b1;
     own_first_ok = 1'b1;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < BURST_DEPTH; i++) begin
       burst_answered[i] = burst_older_same[i] <
           slot_entries[burst_slot[i]] - slot_unanswered_q[burst_slot[i]];
       if (burst_valid[i] && i < 32'(ctu_bpos_q)) begin
@@ -549,7 +587,8 @@ module fme_record_writer_props
         if (burst_slot[i] != ctu_slot_q) begin
           own_slot_ok = 1'b0;
         end
-        if (u_writer.u_burst_fifo.fifo_entry_q[4'(u_writer.u_burst_fifo.fifo_read_ptr_q + 4'(i))][7] !=
+        if (u_writer.u_burst_fifo.fifo_entry_q[BurstPtrW'(u_writer.u_burst_fifo.fifo_read_ptr_q +
+                                                          BurstPtrW'(i))][FirstBit] !=
             (ctu_index_q == '0)) begin
           own_first_ok = 1'b0;
         end
@@ -579,7 +618,7 @@ module fme_record_writer_props
     logic trailing;
     burst_tail = '0;
     trailing = 1'b1;
-    for (int i = 15; i >= 0; i--) begin
+    for (int i = BURST_DEPTH - 1; i >= 0; i--) begin
       if (burst_valid[i] && trailing) begin
         if (burst_end[i]) begin
           trailing = 1'b0;
@@ -595,7 +634,7 @@ module fme_record_writer_props
     logic [OpenW-1:0] run;
     burst_runs_ok = 1'b1;
     run = head_retired_q;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < BURST_DEPTH; i++) begin
       if (burst_valid[i]) begin
         run = run + 1'b1;
         if (burst_end[i]) begin
@@ -619,9 +658,10 @@ module fme_record_writer_props
   always_comb begin
     done_errors = '0;
     done_errors_ahead = '0;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < CTU_DEPTH; i++) begin
       if (i < 32'(u_writer.u_done_fifo.fifo_count_q)) begin
-        if (u_writer.u_done_fifo.fifo_entry_q[3'(u_writer.u_done_fifo.fifo_read_ptr_q+3'(i))]) begin
+        if (u_writer.u_done_fifo.fifo_entry_q[CtuPtrW'(u_writer.u_done_fifo.fifo_read_ptr_q +
+                                                      CtuPtrW'(i))]) begin
           done_errors = done_errors + 1'b1;
           if (i < 32'(ctu_pos_q)) begin
             done_errors_ahead = done_errors_ahead + 1'b1;
@@ -630,9 +670,10 @@ module fme_record_writer_props
       end
     end
     ctu_ends = '0;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < BURST_DEPTH; i++) begin
       if (i < 32'(u_writer.u_burst_fifo.fifo_count_q)) begin
-        if (u_writer.u_burst_fifo.fifo_entry_q[4'(u_writer.u_burst_fifo.fifo_read_ptr_q + 4'(i))][0]) begin
+        if (u_writer.u_burst_fifo.fifo_entry_q[BurstPtrW'(u_writer.u_burst_fifo.fifo_read_ptr_q +
+                                                          BurstPtrW'(i))][0]) begin
           ctu_ends = ctu_ends + 1'b1;
         end
       end
@@ -753,15 +794,15 @@ module fme_record_writer_props
                                                   !(phase_q == PHASE_MFIELD && beat_q == '0)) ==
                   32'(slot_unanswered_q[slot]));
           assert (u_writer.response_seq_q[slot] ==
-                  u_writer.issue_seq_q[slot] - 4'(slot_unanswered_q[slot]));
+                  u_writer.issue_seq_q[slot] - BurstPtrW'(slot_unanswered_q[slot]));
           assert (32'($countones(
               u_writer.response_done_q[slot]
           )) == 32'(slot_entries[slot]) - 32'(slot_unanswered_q[slot]));
         end
-        for (int i = 0; i < 16; i++) begin
+        for (int i = 0; i < BURST_DEPTH; i++) begin
           if (burst_valid[i]) begin
             assert (burst_seq[i] == u_writer.issue_seq_q[burst_slot[i]] -
-                    4'(slot_entries[burst_slot[i]] - burst_older_same[i]));
+                    BurstPtrW'(slot_entries[burst_slot[i]] - burst_older_same[i]));
             assert (u_writer.response_done_q[burst_slot[i]][burst_seq[i]] == burst_answered[i]);
           end
         end
@@ -838,15 +879,16 @@ module fme_record_writer_props
 
       if ((CHECK_NOTIFY || CHECK_ACKS) && LEMMAS) begin
         // lemmas on the notify and done queues
-        assert (u_writer.u_ctu_fifo.fifo_count_q <= 4'd8);
+        assert (32'(u_writer.u_ctu_fifo.fifo_count_q) <= CTU_DEPTH);
         assert (u_writer.u_done_fifo.fifo_count_q <= u_writer.u_ctu_fifo.fifo_count_q);
-        assert (u_writer.u_burst_fifo.fifo_count_q <= 5'd16);
+        assert (32'(u_writer.u_burst_fifo.fifo_count_q) <= BURST_DEPTH);
         assert (u_writer.u_ctu_fifo.fifo_write_ptr_q ==
-                u_writer.u_ctu_fifo.fifo_read_ptr_q + 3'(u_writer.u_ctu_fifo.fifo_count_q));
+                u_writer.u_ctu_fifo.fifo_read_ptr_q + CtuPtrW'(u_writer.u_ctu_fifo.fifo_count_q));
         assert (u_writer.u_done_fifo.fifo_write_ptr_q ==
-                u_writer.u_done_fifo.fifo_read_ptr_q + 3'(u_writer.u_done_fifo.fifo_count_q));
+                u_writer.u_done_fifo.fifo_read_ptr_q + CtuPtrW'(u_writer.u_done_fifo.fifo_count_q));
         assert (u_writer.u_burst_fifo.fifo_write_ptr_q ==
-                u_writer.u_burst_fifo.fifo_read_ptr_q + 4'(u_writer.u_burst_fifo.fifo_count_q));
+                u_writer.u_burst_fifo.fifo_read_ptr_q +
+                BurstPtrW'(u_writer.u_burst_fifo.fifo_count_q));
         assert (32'(ctus_unnotified_q) == 32'(u_writer.ctu_fifo_count) - 32'(done_errors));
         assert (32'(good_unnotified_q) == 32'(u_writer.done_fifo_count) - 32'(done_errors));
         assert (32'(ctus_unacked_q) == 32'(u_writer.ctu_fifo_count) -
@@ -858,15 +900,15 @@ module fme_record_writer_props
                                  leaves_q - ((beat_q - 1'b1) & 7'h70) < BeatW'(16))));
         if (ctu_armed_q) begin
           assert (32'(ctu_pos_q) < 32'(u_writer.ctu_fifo_count));
-          assert (u_writer.u_ctu_fifo.fifo_entry_q[3'(u_writer.u_ctu_fifo.fifo_read_ptr_q +
-                                                      3'(ctu_pos_q))] ==
+          assert (u_writer.u_ctu_fifo.fifo_entry_q[CtuPtrW'(u_writer.u_ctu_fifo.fifo_read_ptr_q +
+                                                      CtuPtrW'(ctu_pos_q))] ==
                   {cfg_q[ctu_slot_q].ctx, cfg_q[ctu_slot_q].poc, ctu_index_q});
           assert (ctu_notify_ahead_q == ctu_pos_q - done_errors_ahead);
           assert (ctu_acked_q == (32'(ctu_pos_q) < 32'(u_writer.done_fifo_count)));
           if (ctu_acked_q) begin
             assert (!ctu_ack_error_q);
-            assert (ctu_ack_error_q == u_writer.u_done_fifo.fifo_entry_q[3'(
-                    u_writer.u_done_fifo.fifo_read_ptr_q + 3'(ctu_pos_q))]);
+            assert (ctu_ack_error_q == u_writer.u_done_fifo.fifo_entry_q[CtuPtrW'(
+                    u_writer.u_done_fifo.fifo_read_ptr_q + CtuPtrW'(ctu_pos_q))]);
           end else begin
             assert (32'(ctu_ack_ahead_q) == 32'(ctu_pos_q) - 32'(u_writer.done_fifo_count));
           end
