@@ -138,17 +138,19 @@ FORMAL_JOBS   ?= $(wildcard formal/*.sby)
 FORMAL_LIMIT  ?= 600
 # Proofs that are undecided in the time allowed, or that do not run, are run with a short
 # limit and listed without failing.
-FORMAL_KNOWN  ?= fme_record_writer_acks
+FORMAL_KNOWN  ?=
 FORMAL_KNOWN_LIMIT ?= 60
-# proofs run side by side, one a core
+# proofs run side by side, one a core, the longest first
 FORMAL_PARALLEL ?= 3
+FORMAL_FIRST  ?= fme_record_writer_acks_bounded fme_job_context_epochs fme_record_writer_acks \
+  fme_window_full_ring_runs fme_record_writer_notify
 
 .PHONY: formal coverage
 
 formal: | $(BUILD_DIR)/formal
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no .sby files in formal/"; exit 1; }
 	PARALLEL=$(FORMAL_PARALLEL) LIMIT=$(FORMAL_LIMIT) KNOWN="$(FORMAL_KNOWN)" KNOWN_LIMIT=$(FORMAL_KNOWN_LIMIT) \
-	  SBY=$(SBY) formal/run_proofs.sh $(BUILD_DIR)/formal $(FORMAL_JOBS)
+	  FIRST="$(FORMAL_FIRST)" SBY=$(SBY) formal/run_proofs.sh $(BUILD_DIR)/formal $(FORMAL_JOBS)
 
 # line and branch coverage of rtl/ from Verilator's counters, and the cover points of
 # the test plan at both builds

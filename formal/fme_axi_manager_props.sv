@@ -33,7 +33,7 @@ module fme_axi_manager_props
 );
 
   localparam int OpenW = $clog2(READS_OUTSTANDING_MAX + 1) + 1;
-  localparam int BurstNumberW = 4;
+  localparam int BurstNumberW = 2;
   localparam logic [OpenW-1:0] OpenMax = OpenW'(READS_OUTSTANDING_MAX);
 
   logic                           rst_n;
@@ -209,8 +209,9 @@ module fme_axi_manager_props
   end
 
   // The tracked burst number and its length are free constants, so one proof covers
-  // every burst of every length. Burst numbers count modulo 16, so every burst that
-  // shares the tracked number also takes the tracked length.
+  // every burst of every length. Burst numbers count modulo 4, so every burst that
+  // shares the tracked number also takes the tracked length. The AW and W skids hold two
+  // bursts at most, so no two bursts inside the manager share a number.
   always @(posedge clk) begin
     track_number_q <= track_number_q;
     track_len_q    <= track_len_q;

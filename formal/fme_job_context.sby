@@ -18,6 +18,14 @@ epochs: read_slang -G CHECK_BINDING=0 -G NARROW_FIELDS=0 --top fme_job_context_p
 binding: read_slang -G CHECK_EPOCHS=0 -G NARROW_FIELDS=0 --top fme_job_context_props fme_pkg.sv fme_job_pkg.sv fme_ram_sp.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fme_job_context.sv fme_job_context_props.sv
 prep -top fme_job_context_props
 async2sync
+# The edit table is mapped to gates and reduced by abc here. Left to the model flow, the
+# mapping of its read muxes takes most of the task's time.
+epochs: flatten
+epochs: memory_map -formal
+epochs: opt -fast
+epochs: simplemap
+epochs: abc -g AND
+epochs: opt_clean
 
 [files]
 rtl/fme_pkg.sv

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs every task of the given SymbiYosys jobs, PARALLEL at a time, and prints one
 # line a task and a closing count. Only PASS counts; a task named in KNOWN gets
-# KNOWN_LIMIT seconds and is listed without failing.
+# KNOWN_LIMIT seconds and is listed without failing. Tasks named in FIRST start before
+# the others, so that the longest ones do not start last.
 set -euo pipefail
 
 out=$1
@@ -25,6 +26,15 @@ list=$(for job in "$@"; do
 done)
 [ -n "$list" ] || { echo "formal: no tasks"; exit 1; }
 
+# longest first, the rest in job order
+first=" ${FIRST:-} "
+start_list=$(
+  for name in $first; do grep -E " $name\$" <<<"$list" || true; done
+  while read -r job task name; do
+    [[ "$first" == *" $name "* ]] || echo "$job $task $name"
+  done <<<"$list"
+)
+
 prove() {
   local job=$1 task=$2 name=$3 start=$SECONDS task_limit=$limit status
   case "$known" in *" $name "*) task_limit=$known_limit ;; esac
@@ -36,7 +46,7 @@ prove() {
 export -f prove
 export out limit known known_limit sby
 
-echo "$list" | xargs -P "$parallel" -L 1 bash -c 'prove "$@"' _
+echo "$start_list" | xargs -P "$parallel" -L 1 bash -c 'prove "$@"' _
 
 passed=0
 failed=0
