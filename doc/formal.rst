@@ -6,11 +6,14 @@ in a property module (``formal/*_props.sv``) that drives the unit's inputs
 freely, constrains them only where the unit's neighbours are bound by the
 interface specification, and checks the unit's outputs with immediate
 assertions. ``make formal`` runs every task of every job, three at a time
-(``FORMAL_PARALLEL``), with a limit of 600 s each, and passes only on PASS. Tasks listed in ``FORMAL_KNOWN`` run with a limit of
-60 s, are reported as not proved and do not fail the target.
+(``FORMAL_PARALLEL``), with a limit of 600 s each, and passes only on PASS.
+The tasks named in ``FORMAL_FIRST`` start first, because they take the
+longest. A task listed in ``FORMAL_KNOWN`` would run with a limit of 60 s and
+be reported as not proved without failing the target. The list is empty.
 
-Every proof is unbounded except one bounded check, which stands in for the
-record writer's open acknowledgement proof (see the limits below). Two methods
+Every proof is unbounded except the record writer's ``acks_bounded`` check,
+which repeats the acknowledgement assertions at the writer's own queue sizes
+up to the first acknowledgement, and its ``acks_reach`` cover. Two methods
 are used for the unbounded proofs. ABC's property-directed reachability
 (``abc pdr``, after ``scorr`` where the engine line says so) finds its own
 invariant. k-induction (``smtbmc yices`` with a depth) needs the
@@ -58,44 +61,57 @@ job                        tasks           properties
 ``fme_job``                (one)           completion queue and credits, slot
                                            table
 ``fme_record_writer``      bursts,         bursts, beats, acknowledgements and
-                           beats,          notify beats in order
-                           acks,
-                           acks_bounded,
+                           beats,          notify beats in order, and a cover
+                           acks,           of a failed picture followed by the
+                           acks_bounded,   slot's next picture
+                           acks_reach,
                            notify
 =========================  ==============  ========================================
 
 Results
 -------
 
-The times were measured with ``make formal``, each task on one core.
+Each task runs on one core. The times below were measured with ``make
+formal`` on a machine that other jobs loaded to about 11 runnable processes
+on 8 cores, where the target took 69 s. With every task pinned to one
+core (``taskset -c 6 make formal``), so that the times add up, it took 215 s.
+Under load the pdr tasks slow down far more than the others, so the times are
+a guide only.
 
-======================================  ==================  ========  ==========
-task                                    method              time (s)  result
-======================================  ==================  ========  ==========
-``fme_axi_manager_reads``               pdr                 3         PASS
-``fme_axi_manager_routing``             pdr                 3         PASS
-``fme_axi_manager_writes``              pdr                 71        PASS
-``fme_fifo_depth3``                     pdr                 2         PASS
-``fme_fifo_depth4``                     pdr                 2         PASS
-``fme_skid``                            pdr                 0         PASS
-``fme_window_full_ring_runs``           pdr                 41        PASS
-``fme_window_full_ring_rows``           pdr                 6         PASS
-``fme_window_full_ring_search``         pdr                 16        PASS
-``fme_job_context_epochs``              scorr, then pdr     58        PASS
-``fme_job_context_binding``             k-induction, k = 3  2         PASS
-``fme_job``                             k-induction, k = 8  6         PASS
-``fme_record_writer_bursts``            k-induction, k = 3  4         PASS
-``fme_record_writer_beats``             k-induction, k = 3  3         PASS
-``fme_record_writer_notify``            k-induction, k = 4  21        PASS
-``fme_record_writer_acks``              k-induction, k = 4  60        not proved
-``fme_record_writer_acks_bounded``      bounded, 40 cycles  62        PASS
-======================================  ==================  ========  ==========
+==================================  ==================  ========================  ========  ======
+task                                method              size                      time (s)  result
+==================================  ==================  ========================  ========  ======
+``fme_axi_manager_reads``           pdr                 as built                  3         PASS
+``fme_axi_manager_routing``         pdr                 as built                  2         PASS
+``fme_axi_manager_writes``          pdr                 burst numbers modulo 4    8         PASS
+``fme_fifo_depth3``                 pdr                 3 entries, 4-bit words    1         PASS
+``fme_fifo_depth4``                 pdr                 4 entries, 4-bit words    2         PASS
+``fme_skid``                        pdr                 4-bit words               1         PASS
+``fme_window_full_ring_runs``       pdr                 rows of 1920, words free  43        PASS
+``fme_window_full_ring_rows``       pdr                 rows of 1920, words free  5         PASS
+``fme_window_full_ring_search``     pdr                 rows of 1920, words free  19        PASS
+``fme_job_context_epochs``          scorr, then pdr     one context, 128x128      19        PASS
+``fme_job_context_binding``         k-induction, k = 3  one context, 128x128      2         PASS
+``fme_job``                         k-induction, k = 8  one context, 2x2 CTUs     4         PASS
+``fme_record_writer_bursts``        k-induction, k = 3  two slots, 20 leaves      2         PASS
+``fme_record_writer_beats``         k-induction, k = 3  two slots, 20 leaves      1         PASS
+``fme_record_writer_notify``        k-induction, k = 4  two slots, 20 leaves      16        PASS
+``fme_record_writer_acks``          k-induction, k = 4  as notify, queues of 4    19        PASS
+                                                        and 2, 4-bit counts
+``fme_record_writer_acks_bounded``  bounded, 40 cycles  as notify                 33        PASS
+``fme_record_writer_acks_reach``    cover, 110 cycles   one slot, one leaf        4         PASS
+==================================  ==================  ========================  ========  ======
 
-``make formal`` ends with 16 passed, 0 failed and one known issue, the acks
-task, which is stopped at its limit of 60 s. The run shared the machine with
-other jobs, so the times are a guide only. The three job unit rows come from a
-later run of their two files alone, with SUBMIT_EPOCH and a register port that
-never waits.
+``make formal`` ends with 18 passed and 0 failed.
+
+The writes task numbers bursts modulo 4. In single runs on the loaded
+machine it took 7 s, against 14 s with numbers modulo 8 and from 73 to 280 s
+with numbers modulo 16. The numbers still wrap within the proof, and the
+manager's AW and W skids hold at most two bursts, so no two bursts inside the
+manager share a number. The epochs task maps the context's edit table to
+gates and reduces them with ``abc`` in its own script, because the model
+flow's mapping of the table's read muxes took two thirds of the task's time.
+Neither change removes a property.
 
 Record writer
 -------------
@@ -134,20 +150,61 @@ the queues that carry none of a task's items is cut to a free value (the
 burst and notify queues for bursts and beats, the AW and W queues for acks
 and notify). The notify task also cuts the retirement of the burst queue, so
 CTUs are acknowledged in any cycle the queue's head allows. What the notify
-task assumes of the acknowledgements is the subject of the acks task, which
-is not proved (see the limits below).
-
-The ``acks_bounded`` task checks the assertions of the acks task without its
-lemmas by bounded model checking (``abc bmc3``) to a depth of 40 cycles. The
-first CTU of a stream can be acknowledged at cycle 38 at the earliest, so the
-check covers the acknowledgement of that CTU under every response order and
-error, and no later one. A failed CTU failing the later CTUs of its picture
-needs a second acknowledgement of the slot. A CTU has at least 34 beats, so
-that acknowledgement comes at about cycle 72, and the rule is outside every
-result of this job (see the limits below).
+task assumes of the acknowledgements is the subject of the acks task.
 Sizes: two of the four slots carry CTUs, CTU indices are below 4, records
 have at most 20 leaves, and data, POC and region bases are compared in the
 low bits that the generator varies.
+
+The acks task closes only with smaller queues. The writer's ``BURST_DEPTH``
+and ``CTU_DEPTH`` parameters, 16 and 8 in every build, are set to 4 and 2 for
+this task, and the property module's open counts are cut from 7 to 4 bits.
+The per-slot sequence numbers and done bits shrink with the burst queue. A
+CTU has three or four bursts, so the 4-entry queue holds one CTU and the
+first burst of the next, and a CTU of four bursts fills it and stalls the
+input. The 2-entry notify queue lets two CTUs be in flight. The proof is
+unbounded and the tracked CTU is free, so the assertions hold for every CTU
+of every picture at these sizes. This includes the rule that a failed CTU
+fails every later CTU of its picture and that CTU 0 of the slot's next
+picture is acknowledged on its own writes alone. With the writer's own queues
+the induction step stayed undecided in runs of up to 40 minutes, and with a
+burst queue of 8 entries and a notify queue of 4 it was still undecided after
+10 minutes.
+
+The ``acks_bounded`` task checks the assertions of the acks task at the
+writer's own queue sizes, without the lemmas, by bounded model checking
+(``abc bmc3``) to a depth of 40 cycles. The first CTU of a stream can be
+acknowledged at cycle 38 at the earliest, so the check covers the
+acknowledgement of that CTU under every response order and error, and no
+later one.
+
+The ``acks_reach`` task is a cover at the sizes of the acks task that shows
+the failed-picture rule is reached. The stream is pinned so that ``btormc``
+finds the cover in seconds: one slot, a beat in every cycle, records of one
+leaf, AW, W and notify always ready, and a response in every cycle that has
+a burst of the slot taken and not yet answered. Each of these only narrows
+the environment of the acks task, so the trace is one of its traces. The
+cover asks for a CTU acknowledged with an error only because of its slot's
+mark, and then a CTU of the slot acknowledged without an error. The trace
+found has 107 cycles, with reset in cycle 0:
+
+=====  ============================================================
+cycle  event
+=====  ============================================================
+1      first beat of CTU 0 of the first picture
+17     error response to its motion-field burst
+35     first beat of CTU 2 of the same picture
+37     CTU 0 acknowledged with an error
+69     first beat of CTU 0 of the next picture
+71     CTU 2 acknowledged with an error, its own writes having passed
+105    CTU 0 of the next picture acknowledged without an error
+=====  ============================================================
+
+Three planted bugs, each applied to a copy of the writer and run by hand,
+fail the acks task in its induction step: the slot's mark left out of the
+error, the mark not cleared by CTU 0, and a CTU's burst errors not merged.
+In the pinned stream of ``acks_reach``, checked with the acks assertions to
+110 cycles, they give counterexamples of 73, 73 and 39 cycles, and the writer
+as built passes.
 
 Job unit
 --------
@@ -271,31 +328,14 @@ Limits
   abstracted. The words themselves are checked in simulation only, where the
   window testbench compares every full-resolution row read from the ring with
   its picture.
-- The acks task of the record writer is not proved and is listed in
-  ``FORMAL_KNOWN``. Its k-induction of depth 4 first failed in the induction
-  step on the lemma that the burst ahead of the tracked CTU's first burst
-  ends a CTU. Lemmas were added that place the open CTU's bursts at the tail
-  of the burst queue, count the retired bursts of the CTU at its head and
-  give every CTU in the queue from three to four bursts. With them the
-  induction step is undecided. Runs of 5 to 40 minutes with yices, boolector,
-  bitwuzla and z3 at depths 2 and 4 were stopped unfinished, among them runs with
-  one slot in place of two and with records of at most 15 leaves. ``abc pdr``
-  without the lemmas, alone or after ``scorr``, did not converge in runs of 3
-  to 11 minutes, at these sizes, with CTU indices below 2 and records of at
-  most two leaves, or with at most two CTUs unacknowledged. The best result is
-  the bounded check of ``acks_bounded``, which covers the first CTU of a
-  stream only. The record writer twin checks the same properties for every
-  CTU in simulation.
-- The rule that a failed CTU fails every later CTU of its picture, up to CTU
-  0 of the slot's next picture, is an assertion of the acks task and so
-  shares its open status. A bounded check to 80 cycles with one slot, CTU
-  indices below 2 and records of one leaf, deep enough for two
-  acknowledgements of the slot, was stopped unfinished. ``abc bmc3`` had
-  reached 42 cycles after 3 minutes, and ``smtbmc yices``, on a copy of the
-  writer with the rule taken out, 31 cycles after 2.5 minutes. The rule is
-  checked in simulation by the record writer twin and by the record writer
-  testbench, whose directed pictures fail in the motion field, decimated tile
-  and record of a middle CTU.
+- The acks task of the record writer is proved with a burst queue of 4
+  entries and a notify queue of 2, not with the writer's own 16 and 8. At the
+  writer's own sizes only the first acknowledgement of a stream is checked
+  formally (``acks_bounded``), and the record writer twin checks every CTU in
+  simulation, with the record writer testbench failing the motion field,
+  decimated tile and record of a middle CTU. The induction step was undecided
+  at the writer's own sizes in runs of up to 40 minutes, and at 8 and 4
+  entries after 10 minutes.
 - The record writer proofs use two slots, CTU indices below 4 and records of
   at most 20 leaves, and compare data, POC and addresses in the bits the
   generator varies.
@@ -308,9 +348,12 @@ Limits
   predecessor or the picture before it have no proof. They are checked by the
   regs testbench (dispatch, errors, dependency chain and dependency two
   pictures back) and, against the reference model, by the top-level cases.
-- ``make formal`` runs no cover checks. The antecedents of the main
-  assertions (a tracked burst and beat leaving, a pushed entry, abort done, a
-  dispatch with the followed epoch, a refused descriptor retiring, a wait of
-  26 cycles, a hold of the ring's reader) were each shown reachable by a run
-  that asserted their negation and failed, a bounded run for most and a pdr
-  run for the ring's wait and hold.
+- The AXI manager's writes task numbers bursts modulo 4, which relies on its
+  AW and W skids holding at most two bursts. A deeper write path needs a
+  wider number.
+- ``make formal`` runs one cover, ``acks_reach``. The antecedents of the
+  other main assertions (a tracked burst and beat leaving, a pushed entry,
+  abort done, a dispatch with the followed epoch, a refused descriptor
+  retiring, a wait of 26 cycles, a hold of the ring's reader) were each shown
+  reachable by a run that asserted their negation and failed, a bounded run
+  for most and a pdr run for the ring's wait and hold.
