@@ -64,6 +64,7 @@ module fme_tb_axi_mem
   int r_switch_percent = 25;
   int b_gap_percent = 20;
   bit error_junk = 1'b0;
+  bit trace = 1'b0;
 
   // own random stream, so the memory's timing does not move with the host's draws
   longint unsigned random_key = 64'h6d65_6d6f_7279_0001;
@@ -119,6 +120,7 @@ module fme_tb_axi_mem
       $display("memory: +b_delay is not used, write responses take the read latency and +b_gap");
     if ($value$plusargs("seed=%d", value)) random_key = mix64(random_key ^ longint'(value));
     error_junk = $test$plusargs("error_junk");
+    trace = $test$plusargs("trace");
     ar_hold = 1'b0;
     aw_hold = 1'b0;
     w_hold = 1'b0;
@@ -295,6 +297,7 @@ module fme_tb_axi_mem
         burst.held = read_hold_at(burst.address, last_byte);
         check(!in_ranges(burst.address, last_byte, read_fence_lo, read_fence_hi),
               $sformatf("memory read at 0x%0h from a context after its abort done", burst.address));
+        if (trace) $display("trace: cycle %0d read id %0d 0x%0h %0d beats", cycle, m_axi_arid, burst.address, burst.length);
         read_queue[m_axi_arid].push_back(burst);
         reads_outstanding++;
         check(reads_outstanding <= READS_OUTSTANDING_MAX,

@@ -491,6 +491,8 @@ module tb_fme;
         beat.ctx = int'(notify_ctx);
         beat.poc = longint'(notify_poc);
         beat.ctu = int'(notify_ctu);
+        if (memory_model.trace)
+          $display("trace: cycle %0d notify context %0d POC %0d CTU %0d", memory_model.cycle, beat.ctx, beat.poc, beat.ctu);
         notify_seen[beat.ctx].push_back(beat);
         notify_count++;
         last_progress = cycle;
