@@ -93,6 +93,11 @@ full-resolution read held for a waiting fill     window (full_busy),         non
 decimated read held for a waiting tile           window (dec_busy),          none
                                                  motion (dec_held cases)
 coarse search's longest run of reads (270)       motion (longest_run)        none
+step-0 fill of a narrow picture that waits on    window_step0_narrow,        none
+a wider picture's last CTU row on one reference  window_step0_wide (large)
+two pictures with no CTU to run between a        window_zero_limit           none
+picture and the one using its co-located field
+sustained rate at 3840 wide with two references  wide_sustained (large)      none
 last CTU row of 56 rows                          edge_partial, tall_1080     ``cov_last_row_56``
 no reference searched                            no_refs, first pictures     ``cov_refs_zero``
 one reference searched                           quick_testsrc, ref1_only    ``cov_refs_one``

@@ -24,7 +24,7 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      descriptor_read_error window_read_errors write_error_last write_error_middle commit_rejected \
                      stale_epoch register_port all_contexts_busy write_error_read_error write_error_abort \
                      write_error_dependency write_first_read_error write_first_abort read_error_second_last \
-                     abort_all_started
+                     abort_all_started window_step0_narrow window_zero_limit
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -63,7 +63,7 @@ PERF_CYCLES_large ?= 2500
 PERF_CYCLES_small ?= 10000
 
 # measurement cases short enough for make test, and the release measurements of make perf
-PERF_QUICK_large   ?= narrow_column switch_2160_1080 wide_pan
+PERF_QUICK_large   ?= narrow_column switch_2160_1080 wide_pan window_step0_wide wide_sustained
 PERF_QUICK_small   ?= narrow_column
 PERF_RELEASE_large ?= perf_2160p perf_contexts_large perf_contexts_large_1920 truth_horizontal truth_vertical \
                       truth_noise truth_testsrc
@@ -84,6 +84,7 @@ PERF_ARGS_truth_horizontal    = $(PERF_TRUTH)
 PERF_ARGS_truth_vertical      = $(PERF_TRUTH)
 PERF_ARGS_truth_noise         = $(PERF_TRUTH)
 PERF_ARGS_truth_testsrc       = $(PERF_TRUTH)
+PERF_ARGS_wide_sustained      = +sustained_after=2 $(PERF_HELD)
 
 # failing measurements kept in, each also a known issue in the README
 PERF_KNOWN ?=
@@ -333,7 +334,8 @@ summary:
 
 # the slowest steps start first, so the run does not end on one of them
 SLOW_STEPS ?= perf-large perf-small small-pan_testsrc large-$(RESET_CASE)-reset small-crafted_colmv \
-              small-tall_1080 large-tall_1080 small-abort_queued unit-window unit-analysis unit-regs
+              small-tall_1080 large-tall_1080 small-abort_queued unit-window unit-analysis unit-regs \
+              small-window_step0_narrow
 STEP_NAMES  = $(CASE_STEPS) $(addprefix perf-,$(PERF_BUILDS)) $(addprefix unit-,$(notdir $(UNIT_DIRS))) \
               large-$(RESET_CASE)-reset
 
