@@ -87,13 +87,13 @@ to the next CTU.
 
 ``me_win_full_req`` (``win_full_req_t``, valid/ready) returns
 ``win_full_row_t`` (70 samples from column ``x``, row ``y``, clamped to the
-picture) exactly ``WIN_FULL_LATENCY`` cycles after the cycle it is taken.
+picture) exactly ``WIN_FULL_LATENCY`` (9) cycles after the cycle it is taken.
 ``win_me_full_req_ready`` is a register. It drops for one cycle at a time,
 and only after a fill word has lost its bank to reads for 23 cycles running
-(see Landing and banks below), so a reader whose runs of requests are 22
+(see Holds in the Window cache section), so a reader whose runs of requests are 22
 cycles or shorter never sees it low. ``me_win_dec_req`` (``win_dec_req_t``,
 valid/ready) returns ``win_dec_column_t`` (23 decimated samples of column
-``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` cycles after
+``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` (9) cycles after
 the cycle it is taken. ``win_me_dec_req_ready`` is also a register, low for
 one cycle at a time and only after a decimated tile has written nothing for
 271 cycles running, so the coarse search, whose longest run of requests is
@@ -520,42 +520,72 @@ Window cache
 ``fme_window`` keeps picture-wide rings of reference rows, fills them ahead of
 the motion search from memory, and serves the search's row and column
 requests from them. A request is refused only when a fill word or tile has
-waited too long for its banks. Each reference has a full-resolution ring of 200 rows and a decimated
-ring of 48 rows (three tile rows). A co-located field reader keeps the vectors
-of the next CTUs.
+waited too long for its banks. Each reference has a full-resolution ring of
+200 rows and a decimated ring of 48 rows (three tile rows). A co-located
+field reader keeps the vectors of the next CTUs.
 
-==========================  ================================================
-module                      role
-==========================  ================================================
-``fme_window``              picture queue, head CTU, ready bits, errors,
-                            ``win_job_slot_reading``
-``fme_window_walker`` x 4   fill order of one ring (full and decimated, per
-                            reference), gate, credits, landed position
-``fme_window_colmv``        co-located field reads, two CTU entries
-``fme_window_arbiter`` x 2  round-robin pick and two request entries per
-                            read client
-``fme_window_full_land``    placement of full-resolution beats
-``fme_window_full_ring``    write buffer and eight banks per reference
-``fme_window_full_read``    70-sample row reads
-``fme_window_dec_land``     routing of decimated and co-located beats
-``fme_window_dec_ring``     tile buffer and twelve banks per reference
-``fme_window_dec_read``     decimated column reads
-==========================  ================================================
+The unit is split along its floorplan. Each reference's banks sit in a ring
+unit of their own, and everything else sits in the control, which the ring
+units surround. ``fme_window`` only connects the control and the two ring
+units, so each can be laid out alone. Every signal between the control and a
+ring unit leaves a register on one side and enters a register on the other,
+and no path crosses the ring array more than once in a cycle.
 
-Picture queue and head
-^^^^^^^^^^^^^^^^^^^^^^
+===============================  ====================================================
+module                           role
+===============================  ====================================================
+``fme_window``                   the control and two ring units, the ports of the
+                                 window
+``fme_window_control``           slot table registers, picture queue, head CTU, ready
+                                 bits, errors, ``win_job_slot_reading``
+``fme_window_walker`` x 4        fill order of one ring (full and decimated, per
+                                 reference), gate, credits, landed position
+``fme_window_colmv``             co-located field reads, two CTU entries, output
+                                 registers
+``fme_window_arbiter`` x 2       round-robin pick and two request entries per read
+                                 client
+``fme_window_full_land``         placement of full-resolution beats
+``fme_window_full_write`` x 2    write buffer, drain, hold and bank commands of one
+                                 reference's full-resolution ring
+``fme_window_dec_land``          routing of decimated and co-located beats
+``fme_window_dec_write`` x 2     tile buffer, group writes, hold and bank commands of
+                                 one reference's decimated ring
+``fme_window_full_read``         clamp and bank select of row reads, then reference
+                                 select, shift and edge fill
+``fme_window_dec_read``          clamp and group select of column reads, then
+                                 reference select, row pick and edge repeat
+``fme_window_ring`` x 2          bank command registers, eight full-resolution and
+                                 twelve decimated banks of one reference, bank output
+                                 registers, word rotation
+===============================  ====================================================
+
+Slot table and picture queue
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The control registers the fields of ``job_slot_cfg`` it uses, and
+``ctus_acked``, ``ended`` and ``busy`` of ``job_slot_state``, at its inputs.
+The walkers, the co-located reader and the picture queue read only these
+registers. A slot's configuration is written at dispatch, at least a cycle
+before its picture beat reaches the window, so the registered copy always
+holds it by the time the beat is queued. The registered progress fields only
+delay a dependent fill or the end of a dependency by one cycle. The head
+CTU's ``ctu_limit`` is taken from the port without a register, because the
+head must leave a picture cut short by an error or abort in the same cycle as
+before. The co-located reader's ``ctu_limit`` is registered, and at most one
+extra field burst past the limit is then read and dropped as stale.
 
 Slots from ``job_win_pic`` enter a 4-entry queue with 4-bit sequence
 numbers, which let every walker tell whether a picture is ahead of or behind
 the head. The beat and the ready it met are registered at the port, and the
 slot enters the queue in the next cycle. ``job_win_pic_ready`` and
-``win_job_slot_reading`` count the slot while it waits there. The head CTU follows the motion search. It moves on
-``me_win_ctu_done`` in raster order and leaves the picture when its index
-reaches the slot's ``ctu_limit``, so a picture cut short by an error or abort
-is left at once. The ready bits are registered. In the cycle of
-``me_win_ctu_done`` they are computed for the next CTU instead of the
-current one, so the bits are already valid for the new head in the following
-cycle. A reference the picture does not search is reported ready.
+``win_job_slot_reading`` count the slot while it waits there. The head CTU
+follows the motion search. It moves on ``me_win_ctu_done`` in raster order
+and leaves the picture when its index reaches the slot's ``ctu_limit``, so a
+picture cut short by an error or abort is left at once. The ready bits are
+registered. In the cycle of ``me_win_ctu_done`` they are computed for the
+next CTU instead of the current one, so the bits are already valid for the
+new head in the following cycle. A reference the picture does not search is
+reported ready.
 
 ``win_me_coarse_ready[r]`` and ``win_me_fine_ready[r]`` compare the ring's
 landed position with the last fill item the head CTU needs: the same CTU row
@@ -596,98 +626,147 @@ beats, so the read client always has room for returned data.
 
 Burst addresses are computed a cycle ahead of the raise, because the walkers'
 address registers are loaded from the slot table and read out at the read
-clients, which are placed far apart. The first burst address of an item is
-formed while the item waits at its gate, and every later one adds the row
-stride or 512 bytes to the one before, so the raise only copies a register.
-The step's address moves by a stride registered at load, and the last column
-and last step are kept as flags, so no address register waits on a compare
-of the step or column count.
+clients, which are placed far apart. A walker copies the picture's base
+address from the slot table into a register of its own when it loads the
+picture, and its step address counter loads from that register in the next
+cycle. The co-located reader does the same with the field address. The
+first burst address of an item is formed while the item waits at its gate,
+and every later one adds the row stride or 512 bytes to the one before, so
+the raise only copies a register. The step's address moves by a stride
+registered at load, and the last column and last step are kept as flags, so
+no address register waits on a compare of the step or column count.
 
 Each arbiter keeps up to two requests. The port's ready is only registered,
 so a transfer is known in the cycle after it. In that cycle the port already
 shows the second entry, so the client can still take a request every cycle,
 and the burst enters the landing queue and the count of bursts in flight. The
-read clients return no beat in the cycle after a transfer, so the landing
-queue always holds the burst before its first beat. The landed
-position moves when the last beat of an item's last burst is written into
-the banks. A tag FIFO of four items keeps these positions in request order.
+AXI manager returns no beat on a client in the cycle after that client's
+request transfer, so the landing queue always holds the burst before its
+first beat. The window checker and the AXI manager checker both assert this.
+A tag FIFO of four items keeps the landed positions in request order.
 
-Landing and banks
-^^^^^^^^^^^^^^^^^
+Landing and write stage
+^^^^^^^^^^^^^^^^^^^^^^^
 
 Returned beats pass a beat register and are placed by the head of an 8-entry
 burst FIFO. A full-resolution beat (one 16-sample word) of ring row ``y`` and
 word column ``c`` goes to bank ``(c + 2 y) mod 8``. Words past the picture's
 right edge are discarded and their credit returned. Kept words wait in the
-reference's 64-entry write buffer and drain to their bank in any cycle that
-bank is not read. Because a read touches six consecutive banks and the
-mapping turns by two banks per row, reads running down a column leave every
-bank free within four rows.
-
-A reader can still keep one bank busy without end, for example by reading the
-same row, or rows four apart. Each ring therefore counts the cycles in a row
-in which its head word loses its bank to a read. On the 23rd such cycle
-(``FULL_DRAIN_WAIT``, one more than the refinement's run of 22 rows) the ring
-raises its hold, and ``win_me_full_req_ready`` is low in the next cycle for
-both references, which share the read pipeline. A read reaches the banks one
-cycle after its request, so the cycle after the hold has no read at all and
-the head word drains. While the write buffer holds words, at most 26 cycles
-in a row pass without a drain, whatever the reader does (Formal proofs,
-section Window cache). The refinement leaves an idle cycle after every run of
-22 rows and never meets the hold, and the top-level testbench fails a run in
-which the motion search is held.
+reference's 64-entry write buffer. The head word drains in any cycle in which
+the read in stage 1 (see Read pipelines) does not take its bank. Because a
+read touches six consecutive banks and the mapping turns by two banks per
+row, reads running down a column leave every bank free within four rows.
 
 Decimated beats fill one of two tile registers per reference. A tile is then
 written as four groups of four rows, one word of four columns by four rows a
 group per cycle, into the bank of its ring slot and group. A group skips any
-cycle its bank is read. A read takes seven of the twelve banks, so a reader
-that keeps one row can stop every group of a tile. Each ring therefore
-counts the cycles in a row in which a ready tile writes no group. On the
-271st such cycle (``DEC_DRAIN_WAIT``) the ring raises its hold, and
-``win_me_dec_req_ready`` is low in the next cycle for both references. As on
-the full-resolution side, the cycle after the hold has no decimated read, so
-every group left writes one word. A tile therefore waits at most 16 x 273
-cycles whatever the reader does, which the decimated ring twin checks in
+cycle its bank is taken by the read in stage 1.
+
+Reads and writes of one cycle become one command per bank (enable, write
+enable, address) and one write word per bank group, which cross to the ring
+unit in two register stages: the control's bank command registers, one copy
+per ring unit, and the ring unit's own registers beside each bank, which
+drive the macros with no logic between. A write therefore reaches its macro
+two cycles after the drain decision, in the same cycle as the reads decided
+beside it, and never meets a read at its bank. The landed position and the
+walker's credit of a drained word or a written tile move two cycles after the
+decision, once the write is in the macro. The walker takes its own position
+as landed only when every credit is back, so no ready bit can rise before the
+rows it covers are written. A row is read at the earliest four cycles after
+the ready bit that covers it rises.
+
+Holds
+^^^^^
+
+A reader can still keep one bank busy without end, for example by reading the
+same row, or rows four apart. Each full-resolution write buffer therefore
+counts the cycles in a row in which its head word loses its bank to a read.
+On the 23rd such cycle (``FULL_DRAIN_WAIT``, one more than the refinement's
+run of 22 rows) it raises its hold, and ``win_me_full_req_ready`` is low in
+the next cycle for both references, which share the read pipeline. The drain
+decision is taken in stage 1, one cycle after the request, so the cycle after
+the hold has no read in stage 1 and the head word drains. While the write
+buffer holds words, at most 26 cycles in a row pass without a drain, whatever
+the reader does (Formal proofs, section Window cache). The write stage delays
+the drain and the read alike and does not change this bound. The refinement
+leaves an idle cycle after every run of 22 rows and never meets the hold, and
+the top-level testbench fails a run in which the motion search is held.
+
+A decimated read takes seven of the twelve banks, so a reader that keeps one
+row can stop every group of a tile. Each tile buffer therefore counts the
+cycles in a row in which a ready tile writes no group. On the 271st such
+cycle (``DEC_DRAIN_WAIT``) it raises its hold, and ``win_me_dec_req_ready``
+is low in the next cycle for both references. As on the full-resolution
+side, the cycle after the hold has no decimated read in stage 1, so every
+group left writes one word. A tile therefore waits at most 16 x 273 cycles
+whatever the reader does, which the decimated write twin checks in
 simulation. The limit is one more than the coarse search's longest run of
-reads on one ring: nine passes of 30 columns back to back, at a
-``range_y`` of 64 and a ``range_x`` below 32, where passes have no turn
-cycle. Wider ranges give a free cycle at every turn and runs of at most 80
-columns, and every search ends with a cycle without a request. The motion
-testbench reaches the 270-cycle run in its longest_run case and fails a
-longer one, and the top-level testbench fails a run in which the motion
-search is held.
-Co-located beats are saturated to 10 bits per
-component as they land in one of the reader's two entries.
+reads on one ring: nine passes of 30 columns back to back, at a ``range_y``
+of 64 and a ``range_x`` below 32, where passes have no turn cycle. Wider
+ranges give a free cycle at every turn and runs of at most 80 columns, and
+every search ends with a cycle without a request. The motion testbench
+reaches the 270-cycle run in its longest_run case and fails a longer one, and
+the top-level testbench fails a run in which the motion search is held.
+
+Co-located field
+^^^^^^^^^^^^^^^^
+
+Co-located beats are saturated to 10 bits per component as they land in one
+of the reader's two entries. ``win_me_colmv`` leaves the window from
+registers, which load the entry that the next cycle's ready bit describes:
+the head entry, or the next one in the cycle of ``me_win_ctu_done``. The entry
+select is kept in one register copy per group of 16 outputs, so no select
+drives more than 160 output bits.
 
 Read pipelines
 ^^^^^^^^^^^^^^
 
-=======  ====================================  ================================
-cycle    full resolution                       decimated
-=======  ====================================  ================================
-request  request and ready registered          request and ready registered
-s1       clamp ``y`` to the picture and ``x``  clamp ``x`` and ``y`` to the
-         to ``-69`` to ``W - 1``, row base,    decimated picture, ring row,
-         six banks read, address per bank      seven groups read at one column
-                                               address
-s2       rotate, shift by ``x mod 16``,        pick the column, order the rows,
-         fill left and right of the picture    repeat the edge rows
-out      70-sample row register                column register
-=======  ====================================  ================================
+Both pipelines return data exactly nine cycles after the request is taken,
+as ``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. Cycle 0 is the cycle
+of the transfer at the port.
 
-Both pipelines return data exactly three cycles after the request is taken,
-as ``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. No request port
-drives logic before its register. The row base or ring row of ``y`` is looked
+=====  ==========  ====================================  ================================
+cycle  unit        full resolution                       decimated
+=====  ==========  ====================================  ================================
+0      control     request and ready registered          request and ready registered
+1      control     clamp ``y`` to the picture and ``x``  clamp ``x`` and ``y`` to the
+                   to ``-69`` to ``W - 1``, row base,    decimated picture, ring row,
+                   six banks and their addresses,        seven groups at one column
+                   drain decision                        address, group writes
+2      control     bank command registers, one copy      bank command registers, one
+                   per ring unit                         copy per ring unit
+3      ring        bank registers drive the macros       bank registers drive the macros
+4      ring        macro output registers                macro output registers
+5      ring        bank depth select, rotate the six     pick the column, order the seven
+                   words into order                      groups
+6      control     reference select                      reference select
+7      control     shift by ``x mod 16``                 pick the first row
+8      control     fill left and right of the picture    repeat the edge rows
+9      control     70-sample row register                column register
+=====  ==========  ====================================  ================================
+
+The register of each cycle is loaded at its end, and the row or column is
+valid from cycle 9 on until the next result. No request port drives logic
+before its register. In cycle 1 the row base or ring row of ``y`` is looked
 up, and the banks whose words lie in the row are found for each clamp of
 ``x``, while the request is compared with the picture, and the compares then
 pick among them. The picture's last row and column, with their row base and
 banks, are registered from the head, one cycle behind it. A head's first
 ready bit follows its load by a cycle, so these registers hold the head's
-picture by the time its first request is read.
+picture by the time its first request is read. Every later stage takes its
+own copy of the fields it needs.
+
+Each bank of the full-resolution ring spans three macros in depth at the
+large build. The RAM wrapper registers every macro's output beside it
+(``OUTPUT_REG``) and selects the macro of the read a cycle later, so no
+macro output drives more than a flop. The ring unit's register of cycle 5
+holds only the six words a row can touch (960 bits) and the decimated span
+of 28 samples, and these are the only read data that cross to the control.
 
 Reads have priority over fills at every bank, and only the holds above
-refuse a read. Both references share one read pipeline of each kind, and
-``ref_sel`` picks the ring.
+refuse a read. Both references share one read pipeline of each kind in the
+control, and ``ref_sel`` steers each read to one ring unit and picks its
+data in cycle 6.
 
 A burst with an error response gives one ``win_job_err`` pulse for its slot,
 the two clients taking turns when both report together. A slot is reported
@@ -697,20 +776,26 @@ client up to its last beat. A raised request is never withdrawn, so a burst
 planned before the head left its picture is still issued and counted. The bit
 is registered, so it follows these events by one cycle.
 
+Storage
+^^^^^^^
+
 Sizes of the small build, where they differ, are in parentheses.
 
-=====================  ===============================  =================  =================================
-storage                kind                             size               contents
-=====================  ===============================  =================  =================================
-``u_full_ring.u_ram``  ``fme_ram_sp`` x 8 a reference   6000 (3000) x 160  full-resolution ring
-``u_write_buffer``     ``fme_ram_1r1w`` a reference     64 x 177           beats waiting for a bank
-``u_dec_ring.u_ram``   ``fme_ram_sp`` x 12 a reference  240 (120) x 160    decimated ring
-``tile_q``             flops                            2 x 2 x 2560       decimated tiles waiting for banks
-``entry_data_q``       flops                            2 x 2560           co-located vectors
-``u_desc_fifo`` x 2    ``fme_fifo`` (flops)             8 x 21             bursts in flight
-walker tags            flops                            4 x 4 x 17         landed positions
-read output registers  flops                            700, 230           row and column
-=====================  ===============================  =================  =================================
+=============================  ===============================  =================  =================================
+storage                        kind                             size               contents
+=============================  ===============================  =================  =================================
+``u_ring[r].g_full[b].u_ram``  ``fme_ram_sp`` x 8 a reference   6000 (3000) x 160  full-resolution ring
+``u_write_buffer``             ``fme_ram_1r1w`` a reference     64 x 177           beats waiting for a bank
+``u_ring[r].g_dec[b].u_ram``   ``fme_ram_sp`` x 12 a reference  240 (120) x 160    decimated ring
+``tile_q``                     flops                            2 x 2 x 2560       decimated tiles waiting for banks
+``entry_data_q``               flops                            2 x 2560           co-located vectors
+``colmv_out_q``                flops                            2560               co-located field outputs
+``u_desc_fifo`` x 2            ``fme_fifo`` (flops)             8 x 21             bursts in flight
+walker tags                    flops                            4 x 4 x 17         landed positions
+bank command registers         flops                            2 x 2 x 20 banks   one command a bank in the control
+                                                                                   and one in the ring unit
+read pipeline registers        flops                            cycles 4 to 9      words, span, row and column
+=============================  ===============================  =================  =================================
 
 Analysis
 --------
