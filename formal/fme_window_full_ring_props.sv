@@ -17,9 +17,11 @@ module fme_window_full_ring_props
 );
 
   logic                   rst_n;
-  // Read data is cut away, so only the control of the ring is kept.
-  word_t [FULL_BANKS-1:0] ring_rd_data;
+  // Bank commands are cut away, so only the control of the write side is kept.
+  full_bank_cmd_t [FULL_BANKS-1:0] ring_cmd;
+  word_t                  ring_wdata;
   logic                   ring_push_room;
+  logic                   ring_written;
   logic                   ring_drain;
   logic                   ring_item_landed;
   logic                   ring_read_hold;
@@ -39,7 +41,7 @@ module fme_window_full_ring_props
 
   assign rst_n = reset_done_q;
 
-  fme_window_full_ring #(
+  fme_window_full_write #(
       .MAX_WIDTH(1920)
   ) u_ring (
       .clk             (clk),
@@ -48,8 +50,10 @@ module fme_window_full_ring_props
       .ring_push       (ring_push),
       .ring_rd_en      (ring_rd_en),
       .ring_rd_addr    (ring_rd_addr),
-      .ring_rd_data    (ring_rd_data),
+      .ring_cmd        (ring_cmd),
+      .ring_wdata      (ring_wdata),
       .ring_push_room  (ring_push_room),
+      .ring_written    (ring_written),
       .ring_drain      (ring_drain),
       .ring_item_landed(ring_item_landed),
       .ring_read_hold  (ring_read_hold)
@@ -68,9 +72,12 @@ module fme_window_full_ring_props
     end
   end
 
+  logic [WRITE_STAGES-1:0] drain_last_q;
+
   always @(posedge clk) begin
-    read_last_q <= ring_rd_en;
-    hold_last_q <= rst_n && ring_read_hold;
+    read_last_q  <= ring_rd_en;
+    hold_last_q  <= rst_n && ring_read_hold;
+    drain_last_q <= rst_n ? {drain_last_q[WRITE_STAGES-2:0], ring_drain} : '0;
   end
 
   // walker credits, the window's hold and, where a task sets READ_RUN, reader runs
@@ -121,6 +128,16 @@ module fme_window_full_ring_props
       end
       assert (pending_q <= PendingW'(FULL_BUFFER_BEATS + 2));
       assert (wait_q <= WaitW'(WAIT_LIMIT));
+      // the write stage keeps every drain and never meets a read at its bank
+      assert (ring_written == drain_last_q[WRITE_STAGES-1]);
+      for (int bank = 0; bank < FULL_BANKS; bank++) begin
+        if (ring_cmd[bank].we) begin
+          assert (ring_cmd[bank].en && !read_last_q[bank]);
+        end
+        if (read_last_q[bank]) begin
+          assert (ring_cmd[bank].en && !ring_cmd[bank].we);
+        end
+      end
       // the motion search's runs never raise the hold
       if (READ_RUN != 0 && READ_RUN < FULL_DRAIN_WAIT) begin
         assert (!ring_read_hold);

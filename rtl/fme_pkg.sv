@@ -88,8 +88,8 @@ package fme_pkg;
   localparam int DEC_BEATS = 16;
 
   // window read latencies, request cycle to data cycle
-  localparam int WIN_FULL_LATENCY = 3;
-  localparam int WIN_DEC_LATENCY = 3;
+  localparam int WIN_FULL_LATENCY = 9;
+  localparam int WIN_DEC_LATENCY = 9;
   localparam int SRC_READ_LATENCY = 2;
 
   typedef logic [SAMPLE_W-1:0] sample_t;

@@ -27,6 +27,11 @@ module fme_axi_manager_checker
     input logic                       m_axi_rready,
     input logic [RD_CLIENT_COUNT-1:0] rd_req_valid,
     input logic [RD_CLIENT_COUNT-1:0] rd_req_ready,
+    input logic [RD_CLIENT_COUNT-1:0] rd_beat_valid,
+    // beats are watched for their last flag only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rd_beat_t [RD_CLIENT_COUNT-1:0] rd_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                       wr_aw_valid,
     input logic                       wr_aw_ready,
     input logic                       wr_w_valid,
@@ -47,6 +52,7 @@ module fme_axi_manager_checker
   int w_beats_q;
   int client_waiting_q[IdCount];
   int aw_lens[$];
+  int client_open_q[RD_CLIENT_COUNT];
   int w_lens[$];
 
   assign ar_fire = m_axi_arvalid && m_axi_arready;
@@ -54,6 +60,21 @@ module fme_axi_manager_checker
   assign w_fire  = m_axi_wvalid && m_axi_wready;
   assign r_fire  = m_axi_rvalid && m_axi_rready;
   assign b_fire  = m_axi_bvalid && m_axi_bready;
+
+  // bursts of each client from its request transfer to its last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int client = 0; client < RD_CLIENT_COUNT; client++) begin
+        client_open_q[client] <= 0;
+      end
+    end else begin
+      for (int client = 0; client < RD_CLIENT_COUNT; client++) begin
+        client_open_q[client] <= client_open_q[client] +
+            int'(rd_req_valid[client] && rd_req_ready[client]) -
+            int'(rd_beat_valid[client] && rd_beat[client].last);
+      end
+    end
+  end
 
   // outstanding bursts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,6 +210,15 @@ module fme_axi_manager_checker
   axi_ar_requested_a :
   assert property (ar_fire |-> client_waiting_q[m_axi_arid] > 0)
   else $error("axi: read address for client %0d with no request waiting", m_axi_arid);
+
+  // The window's landing queues learn of a burst in the cycle after its transfer, so no
+  // client may see the first beat of a burst in that cycle.
+  for (genvar client = 0; client < RD_CLIENT_COUNT; client++) begin : g_client_gap
+    axi_no_beat_after_request_a :
+    assert property (rd_req_valid[client] && rd_req_ready[client] |=>
+                     !(rd_beat_valid[client] && client_open_q[client] == 1))
+    else $error("axi: first beat of a burst on client %0d in the cycle after its request", client);
+  end
 
   axi_client_controls_known_a :
   assert property (!$isunknown(

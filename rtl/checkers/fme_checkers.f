@@ -27,5 +27,5 @@ rtl/checkers/fme_cover_points.sv
 rtl/checkers/fme_record_writer_twin.sv
 rtl/checkers/fme_job_twin.sv
 rtl/checkers/fme_job_context_twin.sv
-rtl/checkers/fme_window_full_ring_twin.sv
-rtl/checkers/fme_window_dec_ring_twin.sv
+rtl/checkers/fme_window_full_write_twin.sv
+rtl/checkers/fme_window_dec_write_twin.sv

@@ -28,9 +28,10 @@ bind fme_skid fme_skid_checker #(
 );
 
 bind fme_ram_sp fme_ram_sp_checker #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH),
-    .ADDR_W(ADDR_W)
+    .DEPTH     (DEPTH),
+    .WIDTH     (WIDTH),
+    .ADDR_W    (ADDR_W),
+    .OUTPUT_REG(OUTPUT_REG)
 ) u_fme_ram_sp_checker (
     .clk(clk),
     .ram_en_i(ram_en_i),

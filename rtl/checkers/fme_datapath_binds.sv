@@ -25,6 +25,8 @@ bind fme_axi_manager fme_axi_manager_checker u_fme_axi_manager_checker (
     .m_axi_rready(m_axi_rready),
     .rd_req_valid(rd_req_valid),
     .rd_req_ready(rd_req_ready),
+    .rd_beat_valid(rd_beat_valid),
+    .rd_beat(rd_beat),
     .wr_aw_valid(wr_aw_valid),
     .wr_aw_ready(wr_aw_ready),
     .wr_w_valid(wr_w_valid),

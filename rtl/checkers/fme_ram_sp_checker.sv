@@ -1,8 +1,9 @@
 `ifndef SYNTHESIS
 module fme_ram_sp_checker #(
-    parameter int DEPTH  = 256,
-    parameter int WIDTH  = 32,
-    parameter int ADDR_W = $clog2(DEPTH)
+    parameter int DEPTH      = 256,
+    parameter int WIDTH      = 32,
+    parameter int ADDR_W     = $clog2(DEPTH),
+    parameter bit OUTPUT_REG = 1'b0
 ) (
     input logic              clk,
     input logic              ram_en_i,
@@ -13,9 +14,18 @@ module fme_ram_sp_checker #(
 );
 
   logic checker_read;
+  logic checker_read_q;
+  logic checker_data_read;
   bit   checker_armed_q;
 
   assign checker_read = ram_en_i && !ram_we_i;
+
+  // with output registers, read data changes one cycle later
+  always_ff @(posedge clk) begin
+    checker_read_q <= checker_read;
+  end
+
+  assign checker_data_read = OUTPUT_REG ? checker_read_q : checker_read;
 
   // The memory has no reset, so checks start once the enable has first been known.
   always_ff @(posedge clk) begin
@@ -58,12 +68,26 @@ module fme_ram_sp_checker #(
     end
   end
 
-  ram_sp_rdata_match_a :
-  assert property (shadow_check_q |-> ram_rdata_o === shadow_expect_q)
-  else $error("ram_sp: read data %h, written %h", ram_rdata_o, shadow_expect_q);
+  if (OUTPUT_REG) begin : g_late_match
+    logic [WIDTH-1:0] shadow_expect_late_q;
+    bit               shadow_check_late_q;
+
+    always_ff @(posedge clk) begin
+      shadow_check_late_q  <= shadow_check_q;
+      shadow_expect_late_q <= shadow_expect_q;
+    end
+
+    ram_sp_rdata_match_a :
+    assert property (shadow_check_late_q |-> ram_rdata_o === shadow_expect_late_q)
+    else $error("ram_sp: read data %h, written %h", ram_rdata_o, shadow_expect_late_q);
+  end else begin : g_match
+    ram_sp_rdata_match_a :
+    assert property (shadow_check_q |-> ram_rdata_o === shadow_expect_q)
+    else $error("ram_sp: read data %h, written %h", ram_rdata_o, shadow_expect_q);
+  end
 
   ram_sp_rdata_held_a :
-  assert property (!checker_read |=> $stable(ram_rdata_o))
+  assert property (!checker_data_read |=> $stable(ram_rdata_o))
   else $error("ram_sp: read data changed without a read");
 
 endmodule

@@ -220,6 +220,16 @@ module fme_window_checker
   assert property (win_rd_dec_beat_valid |-> dec_outstanding_q != 0 || dec_port_fire)
   else $error("window: decimated beat without a request");
 
+  // The landing queues take a burst in the cycle after its transfer, so its first beat must
+  // come later. A beat in that cycle with only the new burst open would be its first.
+  window_full_beat_after_request_a :
+  assert property (full_port_fire |=> !(win_rd_full_beat_valid && full_outstanding_q == 1))
+  else $error("window: full-resolution beat in the cycle after its request transfer");
+
+  window_dec_beat_after_request_a :
+  assert property (dec_port_fire |=> !(win_rd_dec_beat_valid && dec_outstanding_q == 1))
+  else $error("window: decimated beat in the cycle after its request transfer");
+
   window_full_beat_last_a :
   assert property (win_rd_full_beat_valid |->
                    win_rd_full_beat.last == (full_beat_q == BURST_BEATS_MAX - 1))
@@ -329,7 +339,7 @@ module fme_window_checker
 
 endmodule
 
-bind fme_window fme_window_checker u_fme_window_checker (
+bind fme_window_control fme_window_checker u_fme_window_checker (
     .clk(clk),
     .rst_n(rst_n),
     .job_win_pic_valid(job_win_pic_valid),

@@ -59,6 +59,6 @@ bind fme_window_walker fme_window_walker_checker u_fme_window_walker_checker (
     .walk_req_valid  (walk_req_valid_q),
     .walk_burst_words(walk_burst_q.words),
     .walk_burst_col  (walk_burst_q.col),
-    .pic_width       (walk_cfg.cfg.width)
+    .pic_width       (walk_cfg.width)
 );
 `endif

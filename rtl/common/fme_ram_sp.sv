@@ -1,7 +1,8 @@
 module fme_ram_sp #(
-    parameter int DEPTH  = 256,
-    parameter int WIDTH  = 32,
-    parameter int ADDR_W = $clog2(DEPTH)
+    parameter int DEPTH      = 256,
+    parameter int WIDTH      = 32,
+    parameter int ADDR_W     = $clog2(DEPTH),
+    parameter bit OUTPUT_REG = 1'b0
 ) (
     input  logic              clk,
     input  logic              ram_en_i,
@@ -88,7 +89,24 @@ module fme_ram_sp #(
       end
     end
 
-    assign ram_rdata_o = ram_rdata_q;
+    if (OUTPUT_REG) begin : g_output_reg
+      logic read_fresh_q;
+      logic [WIDTH-1:0] ram_output_q;
+
+      always_ff @(posedge clk) begin
+        read_fresh_q <= ram_en_i && !ram_we_i;
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_fresh_q) begin
+          ram_output_q <= ram_rdata_q;
+        end
+      end
+
+      assign ram_rdata_o = ram_output_q;
+    end else begin : g_direct
+      assign ram_rdata_o = ram_rdata_q;
+    end
 
   end else begin : g_macros
 
@@ -111,7 +129,6 @@ module fme_ram_sp #(
     // pad columns of the last tile are written as zero and never read
     logic [ PadWidth-1:0] read_data;
     // verilator lint_on UNUSEDSIGNAL
-    logic [    WIDTH-1:0] read_hold_q;
 
     // address split
     assign tile_addr  = TileAddrW'(ram_addr_i);
@@ -246,30 +263,81 @@ module fme_ram_sp #(
       read_fresh_q <= read_issue;
     end
 
-    // read data hold
-    // The macro output is only valid in the cycle after a read, so the word is kept
-    // here for the cycles after it.
-    if (Rows > 1) begin : g_read_rows
+    if (OUTPUT_REG) begin : g_output_reg
       logic [RowW-1:0] read_row_q;
+      logic [Rows-1:0][PadWidth-1:0] tile_output_q;
 
+      // macro output registers
+      // Every tile's word is registered beside the tile, and the tile of the read is picked
+      // from these registers a cycle later, so no macro output drives the depth select.
       always_ff @(posedge clk) begin
         if (read_issue) begin
           read_row_q <= tile_row;
         end
       end
 
-      assign read_data = tile_rdata[read_row_q];
-    end else begin : g_read_one_row
-      assign read_data = tile_rdata[0];
-    end
-
-    always_ff @(posedge clk) begin
-      if (read_fresh_q) begin
-        read_hold_q <= read_data[WIDTH-1:0];
+      for (genvar row = 0; row < Rows; row++) begin : g_output_row
+        always_ff @(posedge clk) begin
+          if (read_fresh_q && (read_row_q == RowW'(row))) begin
+            tile_output_q[row] <= tile_rdata[row];
+          end
+        end
       end
-    end
 
-    assign ram_rdata_o = read_fresh_q ? read_data[WIDTH-1:0] : read_hold_q;
+      if (Rows > 1) begin : g_output_rows
+        logic [RowW-1:0] output_row_q;
+        logic [PadWidth-1:0] output_word[RowSpan];
+
+        // rows past the last read as zero, as on the direct path
+        for (genvar row = 0; row < RowSpan; row++) begin : g_output_word
+          if (row < Rows) begin : g_used
+            assign output_word[row] = tile_output_q[row];
+          end else begin : g_spare
+            assign output_word[row] = '0;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (read_fresh_q) begin
+            output_row_q <= read_row_q;
+          end
+        end
+
+        assign read_data = output_word[output_row_q];
+      end else begin : g_output_one_row
+        assign read_data = tile_output_q[0];
+      end
+
+      assign ram_rdata_o = read_data[WIDTH-1:0];
+    end else begin : g_read_direct
+      logic [WIDTH-1:0] read_hold_q;
+
+      // read data hold
+      // The macro output is only valid in the cycle after a read, so the word is kept
+      // here for the cycles after it.
+      if (Rows > 1) begin : g_read_rows
+        logic [RowW-1:0] read_row_q;
+
+        always_ff @(posedge clk) begin
+          if (read_issue) begin
+            read_row_q <= tile_row;
+          end
+        end
+
+        assign read_data = tile_rdata[read_row_q];
+      end else begin : g_read_one_row
+        assign read_data = tile_rdata[0];
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_fresh_q) begin
+          read_hold_q <= read_data[WIDTH-1:0];
+        end
+      end
+
+      assign ram_rdata_o = read_fresh_q ? read_data[WIDTH-1:0] : read_hold_q;
+
+    end
 
   end
 

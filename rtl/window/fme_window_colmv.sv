@@ -4,14 +4,15 @@ module fme_window_colmv
 (
     input  logic                                           clk,
     input  logic                                           rst_n,
-    input  slot_t       [ SLOT_COUNT-1:0]                  job_slot_cfg,
-    input  slot_state_t [ SLOT_COUNT-1:0]                  job_slot_state,
+    input  win_slot_t   [ SLOT_COUNT-1:0]                  slot_cfg,
+    input  win_state_t  [ SLOT_COUNT-1:0]                  slot_state,
     input  logic        [QUEUE_DEPTH-1:0][     SLOT_W-1:0] queue_slot,
     input  logic        [QUEUE_DEPTH-1:0]                  queue_dep_ended,
     input  seq_t                                           head_seq,
     input  logic        [CTU_COUNT_W-1:0]                  head_idx,
     input  seq_t                                           tail_seq,
     input  logic                                           head_colmv_use,
+    input  logic                                           head_colmv_use_next,
     input  logic                                           head_done,
     output logic                                           colmv_req_valid,
     input  logic                                           colmv_req_taken,
@@ -30,10 +31,13 @@ module fme_window_colmv
   localparam int BEAT_BLOCKS = BLOCK_COUNT / MFIELD_BEATS;
   localparam int BEAT_VALUES = BEAT_BLOCKS * REF_COUNT * 2;
   localparam int BEAT_W = BEAT_VALUES * MV_W;
+  localparam int SELECT_BLOCKS = 4;
+  localparam int SELECT_COPIES = BLOCK_COUNT / SELECT_BLOCKS;
 
   typedef enum logic [1:0] {
     COLMV_IDLE,
     COLMV_LOAD,
+    COLMV_START,
     COLMV_RUN
   } colmv_state_e;
 
@@ -47,6 +51,7 @@ module fme_window_colmv
   logic [SLOT_W-1:0] colmv_slot_q;
   logic [CTU_COUNT_W-1:0] colmv_index_q;
   logic [CTU_COUNT_W-1:0] colmv_count_q;
+  axi_addr_t colmv_base_q;
   axi_addr_t colmv_addr_q;
   logic colmv_dep_q;
   logic [SLOT_W-1:0] colmv_dep_slot_q;
@@ -63,9 +68,9 @@ module fme_window_colmv
 
   // slot and state are read a few fields at a time
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t colmv_cfg;
-  slot_state_t colmv_dep_state;
-  slot_state_t colmv_state;
+  win_slot_t colmv_cfg;
+  win_state_t colmv_dep_state;
+  win_state_t colmv_state;
   /* verilator lint_on UNUSEDSIGNAL */
   logic colmv_has_pic;
   logic colmv_behind;
@@ -75,9 +80,9 @@ module fme_window_colmv
   logic entry_stale;
   logic entry_pop;
 
-  assign colmv_cfg = job_slot_cfg[colmv_slot_q];
-  assign colmv_state = job_slot_state[colmv_slot_q];
-  assign colmv_dep_state = job_slot_state[colmv_dep_slot_q];
+  assign colmv_cfg = slot_cfg[colmv_slot_q];
+  assign colmv_state = slot_state[colmv_slot_q];
+  assign colmv_dep_state = slot_state[colmv_dep_slot_q];
   assign colmv_has_pic = (colmv_seq_q != tail_seq);
   assign colmv_behind = seq_before(colmv_seq_q, head_seq);
   assign colmv_in_limit = (colmv_index_q < colmv_count_q) &&
@@ -95,6 +100,7 @@ module fme_window_colmv
       colmv_slot_q <= '0;
       colmv_index_q <= '0;
       colmv_count_q <= '0;
+      colmv_base_q <= '0;
       colmv_addr_q <= '0;
       colmv_dep_q <= 1'b0;
       colmv_dep_slot_q <= '0;
@@ -117,15 +123,21 @@ module fme_window_colmv
         COLMV_LOAD: begin
           colmv_index_q <= '0;
           colmv_count_q <= colmv_cfg.ctu_count;
-          colmv_addr_q <= colmv_cfg.colmv_addr;
+          colmv_base_q <= colmv_cfg.colmv_addr;
           colmv_dep_q <= colmv_cfg.dep_valid && colmv_cfg.dep_colmv;
           colmv_dep_slot_q <= colmv_cfg.dep_slot;
           if (colmv_cfg.colmv_use) begin
-            colmv_state_q <= COLMV_RUN;
+            colmv_state_q <= COLMV_START;
           end else begin
             colmv_seq_q   <= colmv_seq_q + 1'b1;
             colmv_state_q <= COLMV_IDLE;
           end
+        end
+
+        // the address counter loads from its own register, not from the slot table
+        COLMV_START: begin
+          colmv_addr_q  <= colmv_base_q;
+          colmv_state_q <= COLMV_RUN;
         end
 
         COLMV_RUN: begin
@@ -219,19 +231,42 @@ module fme_window_colmv
       entry_done_q[!entry_read_q] && (entry_tag_q[!entry_read_q].seq == head_seq) &&
       (CTU_COUNT_W'(entry_tag_q[!entry_read_q].index) == head_idx + 1'b1));
 
-  always_comb begin
-    for (int block = 0; block < BLOCK_COUNT; block++) begin
-      for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
-        colmv_head[ref_index][block].valid = head_colmv_use;
-        colmv_head[ref_index][block].mvx = head_colmv_use ?
-            entry_data_q[entry_read_q][block/BEAT_BLOCKS]
-                [((block%BEAT_BLOCKS)*4+ref_index*2)*MV_W+:MV_W] : '0;
-        colmv_head[ref_index][block].mvy = head_colmv_use ?
-            entry_data_q[entry_read_q][block/BEAT_BLOCKS]
-                [((block%BEAT_BLOCKS)*4+ref_index*2+1)*MV_W+:MV_W] : '0;
+  // field outputs
+  // The outputs load the entry that the next cycle's ready bit describes, the next entry
+  // in a cycle that pops the head, and the head's use of the field in the next cycle. Each group of four blocks keeps its own copy of the
+  // entry select, because one select flop would drive every output bit.
+  logic [SELECT_COPIES-1:0] select_q;
+  mv_t [REF_COUNT-1:0][BLOCK_COUNT-1:0] colmv_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_q <= '0;
+    end else if (entry_pop) begin
+      select_q <= ~select_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      colmv_out_q <= '0;
+    end else begin
+      for (int block = 0; block < BLOCK_COUNT; block++) begin
+        logic entry;
+        entry = select_q[block/SELECT_BLOCKS] ^ entry_pop;
+        for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+          colmv_out_q[ref_index][block].valid <= head_colmv_use_next;
+          colmv_out_q[ref_index][block].mvx <= head_colmv_use_next ?
+              entry_data_q[entry][block/BEAT_BLOCKS]
+                  [((block%BEAT_BLOCKS)*4+ref_index*2)*MV_W+:MV_W] : '0;
+          colmv_out_q[ref_index][block].mvy <= head_colmv_use_next ?
+              entry_data_q[entry][block/BEAT_BLOCKS]
+                  [((block%BEAT_BLOCKS)*4+ref_index*2+1)*MV_W+:MV_W] : '0;
+        end
       end
     end
   end
+
+  assign colmv_head = colmv_out_q;
 
   assign colmv_req_valid = colmv_req_valid_q;
   assign colmv_req = colmv_req_q;

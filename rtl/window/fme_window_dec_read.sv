@@ -10,7 +10,10 @@ module fme_window_dec_read
     input  win_dec_req_t                                    me_win_dec_req,
     output logic            [ REF_COUNT-1:0][DEC_BANKS-1:0] read_en,
     output logic            [DEC_ADDR_W-1:0]                read_addr,
-    input  word_t           [ REF_COUNT-1:0][DEC_BANKS-1:0] read_data,
+    output logic            [ REF_COUNT-1:0]                ring_read,
+    output logic            [ REF_COUNT-1:0][DEC_BANK_W-1:0] ring_first,
+    output logic            [ REF_COUNT-1:0][1:0]           ring_col,
+    input  logic            [ REF_COUNT-1:0][DEC_READ_GROUPS-1:0][DEC_GROUP_ROWS-1:0][SAMPLE_W-1:0] ring_span,
     output win_dec_column_t                                 win_me_dec_column
 );
 
@@ -107,89 +110,119 @@ module fme_window_dec_read
 
   assign read_addr = DEC_ADDR_W'(s1_col >> 2);
 
-  logic s2_valid_q;
-  logic s2_ref_q;
-  logic [DEC_READ_GROUPS-1:0][DEC_BANK_W-1:0] s2_slot_bank_q;
-  logic [1:0] s2_sub_q;
-  logic [1:0] s2_col_q;
-  logic [4:0] s2_top_q;
-  logic [4:0] s2_bottom_q;
+  // ring fields, one copy for each ring unit
+  logic [REF_COUNT-1:0] ring_read_q;
+  logic [REF_COUNT-1:0][DEC_BANK_W-1:0] ring_first_q;
+  logic [REF_COUNT-1:0][1:0] ring_col_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      ring_read_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid;
+      for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+        ring_read_q[ref_index] <= s1_valid && (s1_ref == ref_index[0]);
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+      if (s1_valid && (s1_ref == ref_index[0])) begin
+        ring_first_q[ref_index] <= s1_group;
+        ring_col_q[ref_index]   <= s1_col[1:0];
+      end
+    end
+  end
+
+  assign ring_read  = ring_read_q;
+  assign ring_first = ring_first_q;
+  assign ring_col   = ring_col_q;
+
+  // fields a read carries past stage 1
+  typedef struct packed {
+    logic       ref_sel;
+    logic [1:0] sub;
+    logic [4:0] top;
+    logic [4:0] bottom;
+  } dec_meta_t;
+
+  // Entry k holds the read's fields in cycle k + 2 after its request. The ring units give
+  // the span in cycle 6, and the three stages after them each take one cycle.
+  localparam int SELECT_STAGE = 4;
+  localparam int PICK_STAGE = SELECT_STAGE + 1;
+  localparam int REPEAT_STAGE = PICK_STAGE + 1;
+  localparam int META_STAGES = REPEAT_STAGE + 1;
+
+  if (REPEAT_STAGE + 3 != WIN_DEC_LATENCY) begin : g_latency_check
+    $error("decimated read pipeline of %0d cycles, WIN_DEC_LATENCY %0d", REPEAT_STAGE + 3,
+           WIN_DEC_LATENCY);
+  end
+
+  logic [META_STAGES-1:0] meta_valid_q;
+  dec_meta_t meta_q[META_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_ref_q <= 1'b0;
-      s2_slot_bank_q <= '0;
-      s2_sub_q <= '0;
-      s2_col_q <= '0;
-      s2_top_q <= '0;
-      s2_bottom_q <= '0;
-    end else if (s1_valid) begin
-      s2_ref_q <= s1_ref;
-      for (int slot = 0; slot < DEC_READ_GROUPS; slot++) begin
-        s2_slot_bank_q[slot] <= (5'(s1_group) + 5'(slot) >= 5'(DEC_BANKS)) ?
-            DEC_BANK_W'(5'(s1_group) + 5'(slot) - 5'(DEC_BANKS)) :
-            DEC_BANK_W'(5'(s1_group) + 5'(slot));
-      end
-      s2_sub_q <= s1_sub;
-      s2_col_q <= s1_col[1:0];
-      s2_top_q <= s1_top;
-      s2_bottom_q <= s1_bottom;
+      meta_valid_q <= '0;
+    end else begin
+      meta_valid_q <= {meta_valid_q[META_STAGES-2:0], s1_valid};
     end
   end
 
-  // stage 2: pick the column, order the rows, clamp
-  word_t [DEC_BANKS-1:0] s2_data;
-  logic [DEC_BANKS-1:0][DEC_GROUP_ROWS-1:0][SAMPLE_W-1:0] s2_bank_column;
-  logic [SPAN_ROWS-1:0][SAMPLE_W-1:0] s2_span;
-  logic [PICK_ROWS-1:0][SAMPLE_W-1:0] s2_pick;
-  win_dec_column_t s2_column;
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      meta_q[0] <= '{ref_sel: s1_ref, sub: s1_sub, top: s1_top, bottom: s1_bottom};
+    end
+    for (int stage = 1; stage < META_STAGES; stage++) begin
+      if (meta_valid_q[stage-1]) begin
+        meta_q[stage] <= meta_q[stage-1];
+      end
+    end
+  end
+
+  // reference select
+  logic [SPAN_ROWS-1:0][SAMPLE_W-1:0] select_q;
+
+  always_ff @(posedge clk) begin
+    if (meta_valid_q[SELECT_STAGE]) begin
+      select_q <= ring_span[meta_q[SELECT_STAGE].ref_sel];
+    end
+  end
+
+  // first row of the column
+  logic [PICK_ROWS-1:0][SAMPLE_W-1:0] pick_q;
+
+  always_ff @(posedge clk) begin
+    if (meta_valid_q[PICK_STAGE]) begin
+      for (int row = 0; row < PICK_ROWS; row++) begin
+        pick_q[row] <= select_q[row+32'(meta_q[PICK_STAGE].sub)];
+      end
+    end
+  end
+
+  // repeat the edge rows
+  win_dec_column_t repeat_column;
   win_dec_column_t dec_column_q;
 
-  assign s2_data = read_data[s2_ref_q];
-
   always_comb begin
-    for (int bank = 0; bank < DEC_BANKS; bank++) begin
-      for (int row = 0; row < DEC_GROUP_ROWS; row++) begin
-        s2_bank_column[bank][row] = s2_data[bank][(row*DEC_GROUP_ROWS+32'(s2_col_q))*SAMPLE_W+:SAMPLE_W];
-      end
-    end
-    s2_span = '0;
-    for (int slot = 0; slot < DEC_READ_GROUPS; slot++) begin
-      for (int bank = 0; bank < DEC_BANKS; bank++) begin
-        if (s2_slot_bank_q[slot] == DEC_BANK_W'(bank)) begin
-          s2_span[slot*DEC_GROUP_ROWS+:DEC_GROUP_ROWS] = s2_bank_column[bank];
-        end
-      end
-    end
-    for (int row = 0; row < PICK_ROWS; row++) begin
-      s2_pick[row] = s2_span[row+32'(s2_sub_q)];
-    end
     for (int i = 0; i < DEC_COLUMN_SAMPLES; i++) begin
       logic [4:0] offset;
-      offset = (5'(i) > s2_top_q) ? 5'(i) - s2_top_q : '0;
-      if (offset > s2_bottom_q) begin
-        offset = s2_bottom_q;
+      offset = (5'(i) > meta_q[REPEAT_STAGE].top) ? 5'(i) - meta_q[REPEAT_STAGE].top : '0;
+      if (offset > meta_q[REPEAT_STAGE].bottom) begin
+        offset = meta_q[REPEAT_STAGE].bottom;
       end
-      s2_column[i] = s2_pick[0];
+      repeat_column[i] = pick_q[0];
       for (int row = 1; row < DEC_COLUMN_SAMPLES; row++) begin
         if (offset == 5'(row)) begin
-          s2_column[i] = s2_pick[row];
+          repeat_column[i] = pick_q[row];
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      dec_column_q <= s2_column;
+    if (meta_valid_q[REPEAT_STAGE]) begin
+      dec_column_q <= repeat_column;
     end
   end
 

@@ -12,7 +12,9 @@ module fme_window_full_read
     input  win_full_req_t                                   me_win_full_req,
     output logic          [ REF_COUNT-1:0][ FULL_BANKS-1:0] read_en,
     output logic          [FULL_BANKS-1:0][FULL_ADDR_W-1:0] read_addr,
-    input  word_t         [ REF_COUNT-1:0][ FULL_BANKS-1:0] read_data,
+    output logic          [ REF_COUNT-1:0]                  ring_read,
+    output logic          [ REF_COUNT-1:0][FULL_BANK_W-1:0] ring_rotate,
+    input  word_t         [ REF_COUNT-1:0][FULL_READ_WORDS-1:0] ring_words,
     output win_full_row_t                                   win_me_full_row
 );
 
@@ -88,16 +90,31 @@ module fme_window_full_read
   logic signed [X_W-1:0] req_y;
   logic [FULL_ADDR_W-1:0] req_row_base;
 
-  // stage 2: alignment
-  logic s2_valid_q;
-  logic s2_ref_q;
-  logic [FULL_BANK_W-1:0] s2_rotate_q;
-  logic [3:0] s2_offset_q;
-  logic [6:0] s2_left_count_q;
-  logic [6:0] s2_right_limit_q;
-  logic [2:0] s2_left_slot_q;
-  logic [2:0] s2_right_slot_q;
-  logic [3:0] s2_right_sample_q;
+  // fields a read carries past stage 1
+  typedef struct packed {
+    logic       ref_sel;
+    logic [3:0] offset;
+    logic [6:0] left_count;
+    logic [6:0] right_limit;
+    logic [2:0] left_slot;
+    logic [2:0] right_slot;
+    logic [3:0] right_sample;
+  } full_meta_t;
+
+  // Entry k holds the read's fields in cycle k + 2 after its request. The ring units give
+  // the words in cycle 6, and the three stages after them each take one cycle.
+  localparam int SELECT_STAGE = 4;
+  localparam int SHIFT_STAGE = SELECT_STAGE + 1;
+  localparam int FILL_STAGE = SHIFT_STAGE + 1;
+  localparam int META_STAGES = FILL_STAGE + 1;
+
+  if (FILL_STAGE + 3 != WIN_FULL_LATENCY) begin : g_latency_check
+    $error("full-resolution read pipeline of %0d cycles, WIN_FULL_LATENCY %0d", FILL_STAGE + 3,
+           WIN_FULL_LATENCY);
+  end
+
+  logic [META_STAGES-1:0] meta_valid_q;
+  full_meta_t meta_q[META_STAGES];
 
   // The row base of y is looked up while y is compared with the picture, and the
   // clamp then picks it, zero or the last row's base, to keep the table off the
@@ -166,70 +183,121 @@ module fme_window_full_read
     end
   end
 
+  // ring fields, one copy for each ring unit
+  logic [REF_COUNT-1:0] ring_read_q;
+  logic [REF_COUNT-1:0][FULL_BANK_W-1:0] ring_rotate_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      ring_read_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_ref_q <= 1'b0;
-      s2_rotate_q <= '0;
-      s2_offset_q <= '0;
-      s2_left_count_q <= '0;
-      s2_right_limit_q <= '0;
-      s2_left_slot_q <= '0;
-      s2_right_slot_q <= '0;
-      s2_right_sample_q <= '0;
-    end else if (s1_valid) begin
-      s2_ref_q <= s1_ref;
-      s2_rotate_q <= s1_rotate;
-      s2_offset_q <= s1_x[3:0];
-      s2_left_count_q <= (s1_x < 0) ? 7'(-s1_x) : '0;
-      s2_right_limit_q <= (s1_right_limit > X_W'(127)) ? 7'd127 : 7'(s1_right_limit);
-      s2_left_slot_q <= 3'(-s1_word);
-      s2_right_slot_q <= (s1_right_slot > (X_W - 4)'(7)) ? 3'd7 : 3'(s1_right_slot);
-      s2_right_sample_q <= s1_last_col[3:0];
-    end
-  end
-
-  // stage 2: words in order, shift and edge fill
-  word_t [FULL_BANKS-1:0] s2_data;
-  word_t [FULL_BANKS-1:0] s2_slot_word;
-  logic [SPAN_SAMPLES-1:0][SAMPLE_W-1:0] s2_span;
-  sample_t s2_left;
-  sample_t s2_right;
-  win_full_row_t s2_row;
-  win_full_row_t full_row_q;
-
-  assign s2_data = read_data[s2_ref_q];
-
-  for (genvar slot = 0; slot < FULL_BANKS; slot++) begin : g_slot
-    assign s2_slot_word[slot] = s2_data[FULL_BANK_W'(slot)+s2_rotate_q];
-  end
-
-  assign s2_span  = s2_slot_word[FULL_READ_WORDS-1:0];
-  assign s2_left  = s2_slot_word[s2_left_slot_q][0+:SAMPLE_W];
-  assign s2_right = s2_slot_word[s2_right_slot_q][s2_right_sample_q*SAMPLE_W+:SAMPLE_W];
-
-  always_comb begin
-    for (int i = 0; i < FULL_ROW_SAMPLES; i++) begin
-      if (7'(i) < s2_left_count_q) begin
-        s2_row[i] = s2_left;
-      end else if (7'(i) > s2_right_limit_q) begin
-        s2_row[i] = s2_right;
-      end else begin
-        s2_row[i] = s2_span[7'(i)+7'(s2_offset_q)];
+      for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+        ring_read_q[ref_index] <= s1_valid && (s1_ref == ref_index[0]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      full_row_q <= s2_row;
+    for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+      if (s1_valid && (s1_ref == ref_index[0])) begin
+        ring_rotate_q[ref_index] <= s1_rotate;
+      end
+    end
+  end
+
+  assign ring_read   = ring_read_q;
+  assign ring_rotate = ring_rotate_q;
+
+  // Fields of a read follow it through the rings' four cycles to the stages that use them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_valid_q <= '0;
+    end else begin
+      meta_valid_q <= {meta_valid_q[META_STAGES-2:0], s1_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      meta_q[0] <= '{
+          ref_sel: s1_ref,
+          offset: s1_x[3:0],
+          left_count: (s1_x < 0) ? 7'(-s1_x) : '0,
+          right_limit: (s1_right_limit > X_W'(127)) ? 7'd127 : 7'(s1_right_limit),
+          left_slot: (s1_x < 0) ? 3'(-s1_word) : '0,
+          right_slot: (s1_right_slot > (X_W - 4)'(FULL_READ_WORDS - 1)) ?
+              3'(FULL_READ_WORDS - 1) : 3'(s1_right_slot),
+          right_sample: s1_last_col[3:0]
+      };
+    end
+    for (int stage = 1; stage < META_STAGES; stage++) begin
+      if (meta_valid_q[stage-1]) begin
+        meta_q[stage] <= meta_q[stage-1];
+      end
+    end
+  end
+
+  // reference select
+  word_t [FULL_READ_WORDS-1:0] select_q;
+
+  always_ff @(posedge clk) begin
+    if (meta_valid_q[SELECT_STAGE]) begin
+      select_q <= ring_words[meta_q[SELECT_STAGE].ref_sel];
+    end
+  end
+
+  // shift by x mod 16, with the edge samples
+  logic [SPAN_SAMPLES-1:0][SAMPLE_W-1:0] select_span;
+  sample_t select_left;
+  sample_t select_right;
+  win_full_row_t shift_q;
+  sample_t shift_left_q;
+  sample_t shift_right_q;
+
+  assign select_span = select_q;
+
+  always_comb begin
+    select_left  = select_q[0][0+:SAMPLE_W];
+    select_right = select_q[0][meta_q[SHIFT_STAGE].right_sample*SAMPLE_W+:SAMPLE_W];
+    for (int slot = 1; slot < FULL_READ_WORDS; slot++) begin
+      if (meta_q[SHIFT_STAGE].left_slot == 3'(slot)) begin
+        select_left = select_q[slot][0+:SAMPLE_W];
+      end
+      if (meta_q[SHIFT_STAGE].right_slot == 3'(slot)) begin
+        select_right = select_q[slot][meta_q[SHIFT_STAGE].right_sample*SAMPLE_W+:SAMPLE_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_valid_q[SHIFT_STAGE]) begin
+      for (int i = 0; i < FULL_ROW_SAMPLES; i++) begin
+        shift_q[i] <= select_span[7'(i)+7'(meta_q[SHIFT_STAGE].offset)];
+      end
+      shift_left_q  <= select_left;
+      shift_right_q <= select_right;
+    end
+  end
+
+  // fill left and right of the picture
+  win_full_row_t fill_row;
+  win_full_row_t full_row_q;
+
+  always_comb begin
+    for (int i = 0; i < FULL_ROW_SAMPLES; i++) begin
+      if (7'(i) < meta_q[FILL_STAGE].left_count) begin
+        fill_row[i] = shift_left_q;
+      end else if (7'(i) > meta_q[FILL_STAGE].right_limit) begin
+        fill_row[i] = shift_right_q;
+      end else begin
+        fill_row[i] = shift_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_valid_q[FILL_STAGE]) begin
+      full_row_q <= fill_row;
     end
   end
 

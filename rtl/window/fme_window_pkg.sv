@@ -50,6 +50,12 @@ package fme_window_pkg;
   localparam int DEC_DRAIN_WAIT =
       (RANGE_Y_MAX / 8 + 1) * (2 * (DEC_TILE / 2 - 1) + DEC_TILE) + 1;
 
+  // decimated words of one tile row written a cycle, one a group of banks
+  localparam int DEC_GROUPS = DEC_TILE / DEC_GROUP_ROWS;
+
+  // register stages from a bank decision to the macro, one in the control and one in a ring
+  localparam int WRITE_STAGES = 2;
+
   // request entries of each read client's arbiter
   localparam int ARB_ENTRIES = 2;
 
@@ -81,6 +87,45 @@ package fme_window_pkg;
     logic              item_end;
   } fill_burst_t;
 
+  // fields of a picture slot that the window reads
+  typedef struct packed {
+    logic [PIC_DIM_W-1:0]                 width;
+    logic [PIC_DIM_W-1:0]                 height;
+    logic [REF_COUNT-1:0]                 ref_use;
+    logic                                 colmv_use;
+    logic [REF_COUNT-1:0][AXI_ADDR_W-1:0] ref_luma_addr;
+    logic [REF_COUNT-1:0][AXI_ADDR_W-1:0] ref_dec_addr;
+    axi_addr_t                            colmv_addr;
+    logic [CTU_COORD_W-1:0]               ctu_cols;
+    logic [CTU_COORD_W-1:0]               ctu_rows;
+    logic [CTU_COUNT_W-1:0]               ctu_count;
+    logic                                 dep_valid;
+    logic [SLOT_W-1:0]                    dep_slot;
+    logic [REF_COUNT-1:0]                 dep_ref_dec;
+    logic                                 dep_colmv;
+  } win_slot_t;
+
+  // progress fields of a picture slot, one cycle behind the job unit
+  typedef struct packed {
+    logic                   busy;
+    logic [CTU_COUNT_W-1:0] ctu_limit;
+    logic [CTU_COUNT_W-1:0] ctus_acked;
+    logic                   ended;
+  } win_state_t;
+
+  // one cycle's command to one bank
+  typedef struct packed {
+    logic                   en;
+    logic                   we;
+    logic [FULL_ADDR_W-1:0] addr;
+  } full_bank_cmd_t;
+
+  typedef struct packed {
+    logic                  en;
+    logic                  we;
+    logic [DEC_ADDR_W-1:0] addr;
+  } dec_bank_cmd_t;
+
   // one full-resolution word waiting for its bank
   typedef struct packed {
     word_t                  data;
@@ -106,6 +151,37 @@ package fme_window_pkg;
     end
     return (a.step > b.step) || ((a.step == b.step) && (a.col >= b.col));
   endfunction
+
+  // the other fields of the slot belong to other units
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic win_slot_t slot_fields(slot_t slot);
+    return '{
+        width: slot.cfg.width,
+        height: slot.cfg.height,
+        ref_use: slot.ref_use,
+        colmv_use: slot.colmv_use,
+        ref_luma_addr: slot.ref_luma_addr,
+        ref_dec_addr: slot.ref_dec_addr,
+        colmv_addr: slot.colmv_addr,
+        ctu_cols: slot.ctu_cols,
+        ctu_rows: slot.ctu_rows,
+        ctu_count: slot.ctu_count,
+        dep_valid: slot.dep_valid,
+        dep_slot: slot.dep_slot,
+        dep_ref_dec: slot.dep_ref_dec,
+        dep_colmv: slot.dep_colmv
+    };
+  endfunction
+
+  function automatic win_state_t state_fields(slot_state_t state);
+    return '{
+        busy: state.busy,
+        ctu_limit: state.ctu_limit,
+        ctus_acked: state.ctus_acked,
+        ended: state.ended
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ten significant bits of each 16-bit sample of a beat
   function automatic word_t beat_samples(logic [AXI_DATA_W-1:0] data);

@@ -10,8 +10,8 @@ module fme_window_walker
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
-    input  slot_t       [ SLOT_COUNT-1:0]             job_slot_cfg,
-    input  slot_state_t [ SLOT_COUNT-1:0]             job_slot_state,
+    input  win_slot_t   [ SLOT_COUNT-1:0]             slot_cfg,
+    input  win_state_t  [ SLOT_COUNT-1:0]             slot_state,
     input  logic        [QUEUE_DEPTH-1:0][SLOT_W-1:0] queue_slot,
     input  logic        [QUEUE_DEPTH-1:0]             queue_dep_ended,
     input  seq_t                                      head_seq,
@@ -40,6 +40,7 @@ module fme_window_walker
   typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_LOAD,
+    WALK_START,
     WALK_ITEM,
     WALK_GATE,
     WALK_BURST,
@@ -51,8 +52,8 @@ module fme_window_walker
   logic [SLOT_W-1:0] walk_slot_q;
   // slot and state are read a few fields at a time
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t walk_cfg;
-  slot_state_t walk_dep_state;
+  win_slot_t walk_cfg;
+  win_state_t walk_dep_state;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // picture fields
@@ -63,6 +64,7 @@ module fme_window_walker
   logic [ROW_WORDS_W-1:0] walk_row_words_q;
   axi_addr_t walk_row_stride_q;
   axi_addr_t walk_wrap_stride_q;
+  axi_addr_t walk_pic_addr_q;
   logic walk_dep_q;
   logic [SLOT_W-1:0] walk_dep_slot_q;
 
@@ -124,7 +126,7 @@ module fme_window_walker
   logic [6:0] walk_step_pos_sum;
   logic [5:0] walk_step_pos_next;
 
-  assign walk_cfg = job_slot_cfg[walk_slot_q];
+  assign walk_cfg = slot_cfg[walk_slot_q];
   assign walk_has_pic = (walk_seq_q != tail_seq);
   assign walk_behind = seq_before(walk_seq_q, head_seq);
   assign walk_last_unit = (walk_unit_q + 1'b1 == walk_unit_end_q);
@@ -133,7 +135,7 @@ module fme_window_walker
       ((walk_state_q == WALK_GATE) || ((walk_state_q == WALK_BURST) && !walk_req_valid_q));
 
   // dependency on the predecessor's output
-  assign walk_dep_state = job_slot_state[walk_dep_slot_q];
+  assign walk_dep_state = slot_state[walk_dep_slot_q];
   assign walk_tile_index = walk_row_index_q + CTU_COUNT_W'(walk_col_q);
   assign walk_dep_ok = !walk_dep_q || queue_dep_ended[walk_seq_q[QUEUE_INDEX_W-1:0]] ||
       walk_dep_state.ended || (walk_dep_state.ctus_acked > walk_tile_index);
@@ -189,6 +191,7 @@ module fme_window_walker
       walk_row_words_q <= '0;
       walk_row_stride_q <= '0;
       walk_wrap_stride_q <= '0;
+      walk_pic_addr_q <= '0;
       walk_dep_q <= 1'b0;
       walk_dep_slot_q <= '0;
       walk_step_q <= '0;
@@ -243,9 +246,9 @@ module fme_window_walker
           walk_rows_q <= walk_cfg.ctu_rows;
           walk_count_q <= walk_cfg.ctu_count;
           walk_unit_limit_q <= DECIMATED ? UNIT_W'(walk_cfg.ctu_rows) :
-              UNIT_W'(walk_cfg.cfg.height >> 2);
-          walk_row_words_q <= ROW_WORDS_W'(walk_cfg.cfg.width >> 4) +
-              ROW_WORDS_W'(walk_cfg.cfg.width[3:0] != '0);
+              UNIT_W'(walk_cfg.height >> 2);
+          walk_row_words_q <= ROW_WORDS_W'(walk_cfg.width >> 4) +
+              ROW_WORDS_W'(walk_cfg.width[3:0] != '0);
           walk_row_stride_q <= axi_addr_t'(walk_cfg.ctu_cols) << COL_SHIFT;
           walk_wrap_stride_q <= DECIMATED ? axi_addr_t'(walk_cfg.ctu_cols) << COL_SHIFT :
               (axi_addr_t'(walk_cfg.ctu_cols) << COL_SHIFT) - (axi_addr_t'(15) << 9);
@@ -259,18 +262,24 @@ module fme_window_walker
           walk_step_first_q <= '0;
           walk_step_end_q <= UNIT_W'(UNIT_FIRST_END);
           walk_step_pos_q <= '0;
-          walk_step_addr_q <= DECIMATED ? walk_cfg.ref_dec_addr[REF_INDEX] :
+          walk_pic_addr_q <= DECIMATED ? walk_cfg.ref_dec_addr[REF_INDEX] :
               walk_cfg.ref_luma_addr[REF_INDEX];
           walk_step_inc_q <= axi_addr_t'(walk_cfg.ctu_cols) << (COL_SHIFT + 1);
           walk_step_index_q <= '0;
           walk_gate_base_q <= '0;
           if (walk_cfg.ref_use[REF_INDEX] && !walk_behind) begin
-            walk_state_q <= WALK_ITEM;
+            walk_state_q <= WALK_START;
           end else begin
             done_pos_q   <= '{valid: 1'b1, seq: walk_seq_q, step: '1, col: '1};
             walk_seq_q   <= walk_seq_q + 1'b1;
             walk_state_q <= WALK_IDLE;
           end
+        end
+
+        // the step address counter loads from its own register, not from the slot table
+        WALK_START: begin
+          walk_step_addr_q <= walk_pic_addr_q;
+          walk_state_q <= WALK_ITEM;
         end
 
         WALK_ITEM: begin

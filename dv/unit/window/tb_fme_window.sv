@@ -525,7 +525,7 @@ module tb_fme_window #(
     end
   endtask
 
-  // read checks, three cycles after each request
+  // read checks, WIN_FULL_LATENCY and WIN_DEC_LATENCY cycles after each request
   typedef struct {
     bit valid;
     int picture;
@@ -535,8 +535,8 @@ module tb_fme_window #(
     int last_row;
   } read_t;
 
-  read_t full_history[3];
-  read_t dec_history[3];
+  read_t full_history[WIN_FULL_LATENCY];
+  read_t dec_history[WIN_DEC_LATENCY];
   read_t full_now;
   read_t dec_now;
   int current_picture = 0;
@@ -559,11 +559,11 @@ module tb_fme_window #(
   end
 
   always @(posedge clk) begin : check_reads
-    if (full_history[2].valid) begin
+    if (full_history[WIN_FULL_LATENCY-1].valid) begin
       read_t r;
       picture_t pic;
       int plane;
-      r = full_history[2];
+      r = full_history[WIN_FULL_LATENCY-1];
       pic = pictures[r.picture];
       plane = pic.luma_plane[r.ref_sel];
       for (int i = 0; i < FULL_ROW_SAMPLES; i++) begin
@@ -578,11 +578,11 @@ module tb_fme_window #(
       end
       full_reads++;
     end
-    if (dec_history[2].valid) begin
+    if (dec_history[WIN_DEC_LATENCY-1].valid) begin
       read_t r;
       picture_t pic;
       int plane;
-      r = dec_history[2];
+      r = dec_history[WIN_DEC_LATENCY-1];
       pic = pictures[r.picture];
       plane = pic.luma_plane[r.ref_sel];
       // rows below the three resident tile rows are left unchecked
@@ -599,12 +599,14 @@ module tb_fme_window #(
       end
       dec_reads++;
     end
-    full_history[2] <= full_history[1];
-    full_history[1] <= full_history[0];
+    for (int stage = WIN_FULL_LATENCY - 1; stage > 0; stage--) begin
+      full_history[stage] <= full_history[stage-1];
+    end
     full_history[0] <= full_now;
     full_history[0].valid <= full_now.valid && win_me_full_req_ready;
-    dec_history[2]  <= dec_history[1];
-    dec_history[1]  <= dec_history[0];
+    for (int stage = WIN_DEC_LATENCY - 1; stage > 0; stage--) begin
+      dec_history[stage] <= dec_history[stage-1];
+    end
     dec_history[0]  <= dec_now;
     dec_history[0].valid <= dec_now.valid && win_me_dec_req_ready;
   end
@@ -643,11 +645,11 @@ module tb_fme_window #(
             p, index, waited, win_me_coarse_ready, win_me_fine_ready, win_me_colmv_ready);
         $display(
             "colmv state %0d seq %0d idx %0d valid %b done %b rd %0d wr %0d tag0 %0d/%0d tag1 %0d/%0d head %0d/%0d use %b",
-            dut.u_colmv.colmv_state_q, dut.u_colmv.colmv_seq_q, dut.u_colmv.colmv_index_q,
-            dut.u_colmv.entry_valid_q, dut.u_colmv.entry_done_q, dut.u_colmv.entry_read_q,
-            dut.u_colmv.entry_write_q, dut.u_colmv.entry_tag_q[0].seq,
-            dut.u_colmv.entry_tag_q[0].index, dut.u_colmv.entry_tag_q[1].seq,
-            dut.u_colmv.entry_tag_q[1].index, dut.head_seq_q, dut.head_idx_q, dut.head_colmv_use_q);
+            dut.u_control.u_colmv.colmv_state_q, dut.u_control.u_colmv.colmv_seq_q, dut.u_control.u_colmv.colmv_index_q,
+            dut.u_control.u_colmv.entry_valid_q, dut.u_control.u_colmv.entry_done_q, dut.u_control.u_colmv.entry_read_q,
+            dut.u_control.u_colmv.entry_write_q, dut.u_control.u_colmv.entry_tag_q[0].seq,
+            dut.u_control.u_colmv.entry_tag_q[0].index, dut.u_control.u_colmv.entry_tag_q[1].seq,
+            dut.u_control.u_colmv.entry_tag_q[1].index, dut.u_control.head_seq_q, dut.u_control.head_idx_q, dut.u_control.head_colmv_use_q);
         error_count++;
         $finish;
       end
@@ -869,9 +871,11 @@ module tb_fme_window #(
     me_win_dec_req = '0;
     full_now = '{valid: 1'b0, picture: 0, ref_sel: 0, x: 0, y: 0, last_row: 0};
     dec_now = full_now;
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < WIN_FULL_LATENCY; i++) begin
       full_history[i] = full_now;
-      dec_history[i]  = full_now;
+    end
+    for (int i = 0; i < WIN_DEC_LATENCY; i++) begin
+      dec_history[i] = full_now;
     end
     picture_count = 0;
 

@@ -1,5 +1,5 @@
 `ifndef SYNTHESIS
-module fme_window_full_ring_twin
+module fme_window_full_write_twin
   import fme_pkg::*;
   import fme_window_pkg::*;
 (
@@ -38,32 +38,32 @@ module fme_window_full_ring_twin
   default clocking twin_clock @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); ring_twin_room_a :
+  default disable iff (!rst_n); write_twin_room_a :
   assert property (ring_push_valid |-> ring_push_room)
-  else $error("ring twin: push into a full write buffer");
+  else $error("write twin: push into a full write buffer");
 
-  ring_twin_drain_a :
+  write_twin_drain_a :
   assert property (ring_drain |-> twin_pending_q > 0)
-  else $error("ring twin: drain with no beat held");
+  else $error("write twin: drain with no beat held");
 
-  ring_twin_progress_a :
+  write_twin_progress_a :
   assert property (twin_wait_q <= WaitLimit)
-  else $error("ring twin: beats waited %0d cycles for a bank", twin_wait_q);
+  else $error("write twin: beats waited %0d cycles for a bank", twin_wait_q);
 
   // the window takes no request in a hold cycle, so the banks are free in the next one
-  ring_twin_hold_free_a :
+  write_twin_hold_free_a :
   assert property (ring_read_hold |=> ring_rd_en == '0)
-  else $error("ring twin: read in the cycle after a hold");
+  else $error("write twin: read in the cycle after a hold");
 
-  ring_twin_hold_run_a :
+  write_twin_hold_run_a :
   assert property (ring_read_hold |-> twin_run_q >= FULL_DRAIN_WAIT)
-  else $error("ring twin: hold after a run of %0d reads", twin_run_q);
+  else $error("write twin: hold after a run of %0d reads", twin_run_q);
 
   // verilator lint_on SYNCASYNCNET
 
 endmodule
 
-bind fme_window_full_ring fme_window_full_ring_twin u_fme_window_full_ring_twin (
+bind fme_window_full_write fme_window_full_write_twin u_fme_window_full_write_twin (
     .clk            (clk),
     .rst_n          (rst_n),
     .ring_push_valid(ring_push_valid),

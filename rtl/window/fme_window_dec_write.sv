@@ -1,9 +1,7 @@
-module fme_window_dec_ring
+module fme_window_dec_write
   import fme_pkg::*;
   import fme_window_pkg::*;
-#(
-    parameter int MAX_WIDTH = 3840
-) (
+(
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         ring_beat_valid,
@@ -15,17 +13,17 @@ module fme_window_dec_ring
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [ DEC_BANKS-1:0] ring_rd_en,
     input  logic        [DEC_ADDR_W-1:0] ring_rd_addr,
-    output word_t       [ DEC_BANKS-1:0] ring_rd_data,
+    output dec_bank_cmd_t [DEC_BANKS-1:0] ring_cmd,
+    output word_t       [DEC_GROUPS-1:0] ring_wdata,
     output logic                         ring_room,
+    output logic                         ring_tile_written,
     output logic                         ring_tile_done,
     output logic                         ring_item_landed,
     output logic                         ring_read_hold
 );
 
-  localparam int BANK_DEPTH = MAX_WIDTH / WORD_SAMPLES;
-  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int TILE_BEATS = DEC_TILE;
-  localparam int GROUPS = DEC_TILE / DEC_GROUP_ROWS;
+  localparam int GROUPS = DEC_GROUPS;
   localparam int StallWidth = $clog2(DEC_DRAIN_WAIT);
 
   typedef struct packed {
@@ -99,7 +97,6 @@ module fme_window_dec_ring
       end
     end
   end
-  assign ring_item_landed = ring_tile_done && tile_head.item_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,31 +145,74 @@ module fme_window_dec_ring
 
   assign ring_read_hold = read_hold_q;
 
-  // banks
-  for (genvar bank = 0; bank < DEC_BANKS; bank++) begin : g_bank
-    localparam int GROUP = bank % GROUPS;
-    logic bank_write;
-    logic [BANK_ADDR_W-1:0] bank_addr;
+  // bank commands
+  // Reads and group writes of one cycle leave together, so they meet the macros in the same
+  // cycle and a write never lands on a bank that a read takes.
+  logic [DEC_BANKS-1:0] cmd_en_q;
+  logic [DEC_BANKS-1:0] cmd_we_q;
+  logic [DEC_BANKS-1:0][DEC_ADDR_W-1:0] cmd_addr_q;
+  word_t [GROUPS-1:0] wdata_q;
+  logic [DEC_BANKS-1:0] bank_write;
 
-    assign bank_write = group_write[GROUP] && (group_bank[GROUP] == DEC_BANK_W'(bank));
-    assign bank_addr = bank_write ?
-        BANK_ADDR_W'({tile_head.col, group_count_q[GROUP][1:0]}) : BANK_ADDR_W'(ring_rd_addr);
-
-    fme_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .clk(clk),
-        .ram_en_i(ring_rd_en[bank] || bank_write),
-        .ram_we_i(bank_write),
-        .ram_addr_i(bank_addr),
-        .ram_wdata_i(group_word[GROUP]),
-        .ram_rdata_o(ring_rd_data[bank])
-    );
+  always_comb begin
+    for (int bank = 0; bank < DEC_BANKS; bank++) begin
+      bank_write[bank] = group_write[bank%GROUPS] &&
+          (group_bank[bank%GROUPS] == DEC_BANK_W'(bank));
+    end
   end
 
-  // the top address bit is spare in the small build
-  logic unused_ring;
-  assign unused_ring = ^ring_rd_addr;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_en_q <= '0;
+      cmd_we_q <= '0;
+    end else begin
+      for (int bank = 0; bank < DEC_BANKS; bank++) begin
+        cmd_en_q[bank] <= ring_rd_en[bank] || bank_write[bank];
+        cmd_we_q[bank] <= bank_write[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < DEC_BANKS; bank++) begin
+      if (ring_rd_en[bank]) begin
+        cmd_addr_q[bank] <= ring_rd_addr;
+      end else if (bank_write[bank]) begin
+        cmd_addr_q[bank] <= DEC_ADDR_W'({tile_head.col, group_count_q[bank%GROUPS][1:0]});
+      end
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_write[group]) begin
+        wdata_q[group] <= group_word[group];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < DEC_BANKS; bank++) begin
+      ring_cmd[bank] = '{en: cmd_en_q[bank], we: cmd_we_q[bank], addr: cmd_addr_q[bank]};
+    end
+  end
+
+
+  assign ring_wdata = wdata_q;
+
+  // A tile is in its macros two cycles after its last group is written, and only then do
+  // its credit and its item's landed position move.
+  logic [WRITE_STAGES-1:0] written_q;
+  logic [WRITE_STAGES-1:0] landed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      landed_q  <= '0;
+    end else begin
+      written_q <= {written_q[WRITE_STAGES-2:0], ring_tile_done};
+      landed_q  <= {landed_q[WRITE_STAGES-2:0], ring_tile_done && tile_head.item_end};
+    end
+  end
+
+  assign ring_tile_written = written_q[WRITE_STAGES-1];
+  assign ring_item_landed  = landed_q[WRITE_STAGES-1];
 
 endmodule

@@ -1,5 +1,5 @@
 `ifndef SYNTHESIS
-module fme_window_dec_ring_twin
+module fme_window_dec_write_twin
   import fme_pkg::*;
   import fme_window_pkg::*;
 (
@@ -48,30 +48,30 @@ module fme_window_dec_ring_twin
 
   dec_twin_room_a :
   assert property (ring_beat_valid && ring_beat_index == '0 |-> ring_room)
-  else $error("dec ring twin: tile started with both buffers full");
+  else $error("dec write twin: tile started with both buffers full");
 
   dec_twin_done_a :
   assert property (ring_tile_done |-> twin_pending_q > 0)
-  else $error("dec ring twin: tile done with no tile held");
+  else $error("dec write twin: tile done with no tile held");
 
   dec_twin_progress_a :
   assert property (twin_wait_q <= WaitLimit)
-  else $error("dec ring twin: tile waited %0d cycles for its banks", twin_wait_q);
+  else $error("dec write twin: tile waited %0d cycles for its banks", twin_wait_q);
 
   // the window takes no request in a hold cycle, so the banks are free in the next one
   dec_twin_hold_free_a :
   assert property (ring_read_hold |=> ring_rd_en == '0)
-  else $error("dec ring twin: read in the cycle after a hold");
+  else $error("dec write twin: read in the cycle after a hold");
 
   dec_twin_hold_run_a :
   assert property (ring_read_hold |-> twin_run_q >= DEC_DRAIN_WAIT)
-  else $error("dec ring twin: hold after a run of %0d reads", twin_run_q);
+  else $error("dec write twin: hold after a run of %0d reads", twin_run_q);
 
   // verilator lint_on SYNCASYNCNET
 
 endmodule
 
-bind fme_window_dec_ring fme_window_dec_ring_twin u_fme_window_dec_ring_twin (
+bind fme_window_dec_write fme_window_dec_write_twin u_fme_window_dec_write_twin (
     .clk            (clk),
     .rst_n          (rst_n),
     .ring_beat_valid(ring_beat_valid),

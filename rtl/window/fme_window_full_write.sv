@@ -1,4 +1,4 @@
-module fme_window_full_ring
+module fme_window_full_write
   import fme_pkg::*;
   import fme_window_pkg::*;
 #(
@@ -10,16 +10,15 @@ module fme_window_full_ring
     input  full_write_t                                   ring_push,
     input  logic        [FULL_BANKS-1:0]                  ring_rd_en,
     input  logic        [FULL_BANKS-1:0][FULL_ADDR_W-1:0] ring_rd_addr,
-    output word_t       [FULL_BANKS-1:0]                  ring_rd_data,
+    output full_bank_cmd_t [FULL_BANKS-1:0]               ring_cmd,
+    output word_t                                         ring_wdata,
     output logic                                          ring_push_room,
+    output logic                                          ring_written,
     output logic                                          ring_drain,
     output logic                                          ring_item_landed,
     output logic                                          ring_read_hold
 );
 
-  localparam int BANK_WORDS = MAX_WIDTH / WORD_SAMPLES / FULL_BANKS;
-  localparam int BANK_DEPTH = FULL_RING_ROWS * BANK_WORDS;
-  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int CountWidth = $clog2(FULL_BUFFER_BEATS + 1);
   localparam int BufferAddrWidth = $clog2(FULL_BUFFER_BEATS);
   localparam int LostWidth = $clog2(FULL_DRAIN_WAIT);
@@ -61,7 +60,6 @@ module fme_window_full_ring
 
   assign ring_push_room = (buffer_count_q != CountWidth'(FULL_BUFFER_BEATS));
   assign ring_drain = head_valid_q && !ring_rd_en[head_q.bank];
-  assign ring_item_landed = ring_drain && head_q.item_end;
   assign head_move = buffer_out_valid_q && (!head_valid_q || ring_drain);
   assign buffer_read = (buffer_count_q != '0) && (!buffer_out_valid_q || head_move);
 
@@ -132,26 +130,64 @@ module fme_window_full_ring
     );
   end
 
-  // banks
-  for (genvar bank = 0; bank < FULL_BANKS; bank++) begin : g_bank
-    logic bank_write;
-    logic [BANK_ADDR_W-1:0] bank_addr;
+  // bank commands
+  // Reads and the drain of one cycle leave together, so they meet the macros in the same
+  // cycle and a write never lands on a bank that a read takes.
+  logic [FULL_BANKS-1:0] cmd_en_q;
+  logic [FULL_BANKS-1:0] cmd_we_q;
+  logic [FULL_BANKS-1:0][FULL_ADDR_W-1:0] cmd_addr_q;
+  word_t wdata_q;
 
-    assign bank_write = ring_drain && (head_q.bank == FULL_BANK_W'(bank));
-    assign bank_addr  = bank_write ? BANK_ADDR_W'(head_q.addr) : BANK_ADDR_W'(ring_rd_addr[bank]);
-
-    fme_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .clk(clk),
-        .ram_en_i(ring_rd_en[bank] || bank_write),
-        .ram_we_i(bank_write),
-        .ram_addr_i(bank_addr),
-        .ram_wdata_i(head_q.data),
-        .ram_rdata_o(ring_rd_data[bank])
-    );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_en_q <= '0;
+      cmd_we_q <= '0;
+    end else begin
+      for (int bank = 0; bank < FULL_BANKS; bank++) begin
+        cmd_en_q[bank] <= ring_rd_en[bank] || (ring_drain && (head_q.bank == FULL_BANK_W'(bank)));
+        cmd_we_q[bank] <= ring_drain && (head_q.bank == FULL_BANK_W'(bank));
+      end
+    end
   end
 
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < FULL_BANKS; bank++) begin
+      if (ring_rd_en[bank]) begin
+        cmd_addr_q[bank] <= ring_rd_addr[bank];
+      end else if (ring_drain && (head_q.bank == FULL_BANK_W'(bank))) begin
+        cmd_addr_q[bank] <= head_q.addr;
+      end
+    end
+    if (ring_drain) begin
+      wdata_q <= head_q.data;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < FULL_BANKS; bank++) begin
+      ring_cmd[bank] = '{en: cmd_en_q[bank], we: cmd_we_q[bank], addr: cmd_addr_q[bank]};
+    end
+  end
+
+
+  assign ring_wdata = wdata_q;
+
+  // A drained word is in its macro two cycles after the drain, and only then do its credit
+  // and its item's landed position move.
+  logic [WRITE_STAGES-1:0] written_q;
+  logic [WRITE_STAGES-1:0] landed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      landed_q  <= '0;
+    end else begin
+      written_q <= {written_q[WRITE_STAGES-2:0], ring_drain};
+      landed_q  <= {landed_q[WRITE_STAGES-2:0], ring_drain && head_q.item_end};
+    end
+  end
+
+  assign ring_written     = written_q[WRITE_STAGES-1];
+  assign ring_item_landed = landed_q[WRITE_STAGES-1];
 
 endmodule
