@@ -46,9 +46,11 @@ job                        tasks           properties
 ``fme_axi_manager``        reads,          read limit, R routing by ID, W bursts
                            routing,        in AW order with their lengths
                            writes
-``fme_window_full_ring``   runs,           fill writes of the full-resolution
-                           rows,           ring drain within a bound, and the
-                           search          motion search is never held
+``fme_window_full_write``  runs,           fill writes of the full-resolution
+                           rows,           ring drain within a bound, reach
+                           search          the banks two cycles later on banks
+                                           no read takes, and the motion
+                                           search is never held
 ``fme_job_context``        epochs,         epoch check, refused descriptors,
                            binding         abort, every request answered in
                                            the next cycle, no dispatch
@@ -259,13 +261,16 @@ not proved.
 Window cache
 ------------
 
-The full-resolution ring's write buffer drains its head word into its bank in
-any cycle that bank is not read. When the head word has lost its bank for 23
+The full-resolution ring's write buffer drains its head word in any cycle its
+bank is not taken by the read of the same cycle, and both reach the macros two
+register stages later. When the head word has lost its bank for 23
 cycles running (``FULL_DRAIN_WAIT``), the ring raises its hold for one cycle,
 and the window takes no read request in that cycle. The proof drives the
 ring's push and read ports freely, with no read in the cycle after a hold, and
 asserts that while beats are held no more than ``WAIT_LIMIT`` cycles in a row
-pass without a drain.
+pass without a drain. It also asserts that every drain leaves the write stage
+exactly two cycles later as a write to a bank that no read takes in that
+cycle, and that every read keeps its bank.
 
 ======  ================================================  ==========
 task    reads                                             wait limit
@@ -277,13 +282,13 @@ search  as runs, at most 22 read cycles in a row, and     24
         the hold is asserted never to rise
 ======  ================================================  ==========
 
-The proofs are about drains, not about the words drained, so the RAM wrappers
-of the write buffer and of the eight banks are replaced in these jobs by
-models that store nothing (``formal/fme_ram_1r1w_free.sv`` and
-``formal/fme_ram_sp_free.sv``). Each keeps the wrapper's ports and read
+The proofs are about drains, not about the words drained, so the RAM wrapper
+of the write buffer is replaced in these jobs by a model that stores nothing
+(``formal/fme_ram_1r1w_free.sv``). It keeps the wrapper's ports and read
 timing: a read loads a free word, which appears in the next cycle and is held
 until the next read. Any word the real wrapper can return is one the model can
-return, so the proofs cover the wrappers over every macro choice. The bank
+return, so the proofs cover the wrapper over every macro choice. The banks
+sit in the ring units and are outside the proved module. The bank
 field of the head word, which steers the drain, is then free when the head
 loads, as it already was at the push.
 
@@ -309,13 +314,13 @@ checker                         bound to                    testbenches
 ``fme_record_writer_twin``      ``fme_record_writer``       datapath, top level
 ``fme_job_context_twin``        ``fme_job_context``         regs, top level
 ``fme_job_twin``                ``fme_job``                 regs, top level
-``fme_window_full_ring_twin``   ``fme_window_full_ring``    window, top level
-``fme_window_dec_ring_twin``    ``fme_window_dec_ring``     window, top level
+``fme_window_full_write_twin``  ``fme_window_full_write``   window, top level
+``fme_window_dec_write_twin``   ``fme_window_dec_write``    window, top level
 ==============================  ==========================  ====================
 
 The window twin checks the wait limit of the runs task on every wait, that no
 read follows a hold, and that a hold comes only after a run of at least 23
-reads. The decimated ring twin checks that a ready tile is done within
+reads. The decimated write twin checks that a ready tile is done within
 16 x 273 cycles, that no read follows a hold, and that a hold comes only after
 a run of at least 271 reads. The job twin follows each context's descriptors by POC and posts by
 context, so it checks order and abort done for every context. The context twin
