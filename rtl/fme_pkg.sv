@@ -89,7 +89,7 @@ package fme_pkg;
 
   // window read latencies, request cycle to data cycle
   localparam int WIN_FULL_LATENCY = 9;
-  localparam int WIN_DEC_LATENCY = 9;
+  localparam int WIN_DEC_LATENCY = 8;
   localparam int SRC_READ_LATENCY = 2;
 
   typedef logic [SAMPLE_W-1:0] sample_t;

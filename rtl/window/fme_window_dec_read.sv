@@ -19,7 +19,6 @@ module fme_window_dec_read
 
   localparam int D_W = PIC_DIM_W - 1;
   localparam int SPAN_ROWS = DEC_READ_GROUPS * DEC_GROUP_ROWS;
-  localparam int PICK_ROWS = SPAN_ROWS - DEC_GROUP_ROWS + 1;
 
   typedef logic [63:0][1:0] slot_table_t;
 
@@ -146,11 +145,11 @@ module fme_window_dec_read
     logic [4:0] bottom;
   } dec_meta_t;
 
-  // Entry k holds the read's fields in cycle k + 2 after its request. The ring units give
-  // the span in cycle 6, and the three stages after them each take one cycle.
+  // Entry k holds the read's fields in cycle k + 2 after its request. The span arrives from
+  // the ring units in cycle 6, where the reference is picked. The row pick and the edge
+  // repeat share cycle 7, because the coarse search waits for its last column once per CTU.
   localparam int SELECT_STAGE = 4;
-  localparam int PICK_STAGE = SELECT_STAGE + 1;
-  localparam int REPEAT_STAGE = PICK_STAGE + 1;
+  localparam int REPEAT_STAGE = SELECT_STAGE + 1;
   localparam int META_STAGES = REPEAT_STAGE + 1;
 
   if (REPEAT_STAGE + 3 != WIN_DEC_LATENCY) begin : g_latency_check
@@ -189,32 +188,23 @@ module fme_window_dec_read
     end
   end
 
-  // first row of the column
-  logic [PICK_ROWS-1:0][SAMPLE_W-1:0] pick_q;
-
-  always_ff @(posedge clk) begin
-    if (meta_valid_q[PICK_STAGE]) begin
-      for (int row = 0; row < PICK_ROWS; row++) begin
-        pick_q[row] <= select_q[row+32'(meta_q[PICK_STAGE].sub)];
-      end
-    end
-  end
-
-  // repeat the edge rows
+  // first row of the column and the edge rows repeated
   win_dec_column_t repeat_column;
   win_dec_column_t dec_column_q;
 
   always_comb begin
     for (int i = 0; i < DEC_COLUMN_SAMPLES; i++) begin
       logic [4:0] offset;
+      logic [4:0] row_index;
       offset = (5'(i) > meta_q[REPEAT_STAGE].top) ? 5'(i) - meta_q[REPEAT_STAGE].top : '0;
       if (offset > meta_q[REPEAT_STAGE].bottom) begin
         offset = meta_q[REPEAT_STAGE].bottom;
       end
-      repeat_column[i] = pick_q[0];
-      for (int row = 1; row < DEC_COLUMN_SAMPLES; row++) begin
-        if (offset == 5'(row)) begin
-          repeat_column[i] = pick_q[row];
+      row_index = offset + 5'(meta_q[REPEAT_STAGE].sub);
+      repeat_column[i] = select_q[0];
+      for (int row = 1; row < SPAN_ROWS; row++) begin
+        if (row_index == 5'(row)) begin
+          repeat_column[i] = select_q[row];
         end
       end
     end
