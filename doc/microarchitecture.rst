@@ -93,7 +93,7 @@ and only after a fill word has lost its bank to reads for 23 cycles running
 (see Holds in the Window cache section), so a reader whose runs of requests are 22
 cycles or shorter never sees it low. ``me_win_dec_req`` (``win_dec_req_t``,
 valid/ready) returns ``win_dec_column_t`` (23 decimated samples of column
-``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` (9) cycles after
+``x`` from row ``y`` down, clamped) exactly ``WIN_DEC_LATENCY`` (8) cycles after
 the cycle it is taken. ``win_me_dec_req_ready`` is also a register, low for
 one cycle at a time and only after a decimated tile has written nothing for
 271 cycles running, so the coarse search, whose longest run of requests is
@@ -721,9 +721,13 @@ drives more than 160 output bits.
 Read pipelines
 ^^^^^^^^^^^^^^
 
-Both pipelines return data exactly nine cycles after the request is taken,
-as ``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` define. Cycle 0 is the cycle
-of the transfer at the port.
+The full-resolution pipeline returns a row exactly nine cycles after the
+request is taken (``WIN_FULL_LATENCY``), and the decimated pipeline a column
+exactly eight cycles after it (``WIN_DEC_LATENCY``). Cycle 0 is the cycle of
+the transfer at the port. The decimated pipeline picks the first row and
+repeats the edge rows in one stage, because the coarse search meets its
+latency once per CTU, where the refinement's loads hide the full-resolution
+latency behind the search of the patch before.
 
 =====  ==========  ====================================  ================================
 cycle  unit        full resolution                       decimated
@@ -740,13 +744,14 @@ cycle  unit        full resolution                       decimated
 5      ring        bank depth select, rotate the six     pick the column, order the seven
                    words into order                      groups
 6      control     reference select                      reference select
-7      control     shift by ``x mod 16``                 pick the first row
-8      control     fill left and right of the picture    repeat the edge rows
-9      control     70-sample row register                column register
+7      control     shift by ``x mod 16``                 pick the first row, repeat the
+                                                         edge rows
+8      control     fill left and right of the picture    column register
+9      control     70-sample row register
 =====  ==========  ====================================  ================================
 
 The register of each cycle is loaded at its end, and the row or column is
-valid from cycle 9 on until the next result. No request port drives logic
+valid from its last cycle on until the next result. No request port drives logic
 before its register. In cycle 1 the row base or ring row of ``y`` is looked
 up, and the banks whose words lie in the row are found for each clamp of
 ``x``, while the request is compared with the picture, and the compares then
@@ -934,7 +939,9 @@ CTU runs. The sequencer then steps through these states.
 state             work
 ================  ========================================================
 snapshot          line buffer reads the above and above-right words and
-                  builds the neighbour snapshot
+                  builds the neighbour snapshot, and the first coarse
+                  search starts once ``win_me_colmv_ready`` and
+                  ``win_me_coarse_ready[r]`` are set
 colmv             waits for ``win_me_colmv_ready``, latches the co-located
                   vectors, the centre-block vectors and the anchors
 coarse wait, run  per searched reference, starts when
@@ -958,7 +965,13 @@ reference's predictors are known (its coarse search done) and
 during the previous coarse search or refinement. The second reference's load
 waits until the first reference's refinement has begun, so the patch banks
 are used in order. The anchor reaches the coarse search one cycle after its
-start, from the register written in the start cycle.
+start, from the register written in the start cycle. A first coarse search
+that starts during the snapshot takes its anchor again in the cycle after the
+colmv state, five cycles after its start. Its first candidate column is scored
+no sooner than 15 columns and the window's read latency later, so the anchor
+is always in place. The early start overlaps the snapshot with the window's
+decimated read latency, which the motion search otherwise meets once per CTU
+between its last request and the first column of the next CTU.
 
 The motion search stalls only on the window's ready bits, on a CTU that is not
 yet open at the temporal classifier when a reference's refinement ends, and on
@@ -980,7 +993,7 @@ Coarse search
 The coarse search scans the displacement range column by column. A
 23-row by 16-column register of decimated samples holds the reference window
 of the current pass. Each request on ``me_win_dec_req`` returns one column
-three cycles later, which is shifted in from the right or, on odd passes,
+``WIN_DEC_LATENCY`` cycles later, which is shifted in from the right or, on odd passes,
 from the left, so passes alternate direction. Once 16 columns are held, every
 arriving column is a candidate ``dx``, and engine ``e`` compares the tile
 with rows ``e`` to ``e + 15`` of the register, that is ``dy = dy_base + e``.

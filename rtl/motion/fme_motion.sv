@@ -140,6 +140,8 @@ module fme_motion
   logic first_ref;
   logic coarse_ref;
   logic coarse_start;
+  logic coarse_early_q;
+  logic anchor_again_q;
   logic coarse_scan_idle;
   logic coarse_launch_idle;
   logic coarse_done;
@@ -257,7 +259,7 @@ module fme_motion
             if (ctu_q.searched == '0) begin
               state_q <= CTU_FINISH;
             end else begin
-              state_q <= coarse_start ? CTU_COARSE_RUN : CTU_COARSE_WAIT;
+              state_q <= (coarse_start || coarse_early_q) ? CTU_COARSE_RUN : CTU_COARSE_WAIT;
             end
           end
         end
@@ -316,13 +318,33 @@ module fme_motion
   end
 
   assign snapshot_start = (state_q == CTU_IDLE) && token_take;
+
+  // The first coarse search starts beside the snapshot, so that its columns are on their
+  // way through the window's read pipeline meanwhile. Its anchor comes from the snapshot
+  // and is given again once the anchors are known, long before the first column is scored.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coarse_early_q  <= 1'b0;
+      anchor_again_q  <= 1'b0;
+    end else begin
+      if (token_take) begin
+        coarse_early_q <= 1'b0;
+      end else if ((state_q == CTU_SNAPSHOT) && coarse_start) begin
+        coarse_early_q <= 1'b1;
+      end
+      anchor_again_q <= (state_q == CTU_COLMV) && win_me_colmv_ready && coarse_early_q;
+    end
+  end
   // A search starts in the cycle its turn comes, so the anchor reaches the coarse search one
   // cycle later, from the register written in that cycle.
   assign first_ref = !ctu_q.searched[0];
-  assign coarse_ref = (state_q == CTU_COLMV) ? first_ref :
+  assign coarse_ref = (state_q inside {CTU_SNAPSHOT, CTU_COLMV}) ? first_ref :
       (state_q == CTU_COARSE_RUN) ? 1'b1 : ref_q;
   assign coarse_start = win_me_coarse_ready[coarse_ref] && (
-      ((state_q == CTU_COLMV) && win_me_colmv_ready && (ctu_q.searched != '0)) ||
+      ((state_q == CTU_SNAPSHOT) && !coarse_early_q && win_me_colmv_ready &&
+       (ctu_q.searched != '0)) ||
+      ((state_q == CTU_COLMV) && !coarse_early_q && win_me_colmv_ready &&
+       (ctu_q.searched != '0)) ||
       (state_q == CTU_COARSE_WAIT) ||
       ((state_q == CTU_COARSE_RUN) && !ref_last && coarse_scan_idle));
   // the refinement of the second reference starts with the first one's handoff
@@ -439,6 +461,7 @@ module fme_motion
       .ctl_coarse_range_y       (ctu_q.range_y),
       .ctl_coarse_anchor_x      (anchor_q[ref_q].mvx >>> 2),
       .ctl_coarse_anchor_y      (anchor_q[ref_q].mvy >>> 2),
+      .ctl_coarse_anchor_again  (anchor_again_q),
       .coarse_ctl_scan_idle     (coarse_scan_idle),
       .coarse_ctl_launch_idle   (coarse_launch_idle),
       .coarse_ctl_done          (coarse_done),

@@ -16,6 +16,7 @@ module fme_motion_coarse
     input logic [4:0] ctl_coarse_range_y,
     input mv_component_t ctl_coarse_anchor_x,
     input mv_component_t ctl_coarse_anchor_y,
+    input logic ctl_coarse_anchor_again,
     output logic coarse_ctl_scan_idle,
     output logic coarse_ctl_launch_idle,
     output logic coarse_ctl_done,
@@ -226,7 +227,7 @@ module fme_motion_coarse
     end
   end
 
-  // anchor, given in the cycle after the start
+  // anchor, given in the cycle after the start, or again later for an early start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       anchor_take_q <= 1'b0;
@@ -236,7 +237,7 @@ module fme_motion_coarse
   end
 
   always_ff @(posedge clk) begin
-    if (anchor_take_q) begin
+    if (anchor_take_q || ctl_coarse_anchor_again) begin
       scan_anchor_x_q[scan_ref_q] <= ctl_coarse_anchor_x;
       scan_anchor_y_q[scan_ref_q] <= ctl_coarse_anchor_y;
     end
