@@ -78,7 +78,9 @@ formal`` on a machine that other jobs loaded to about 11 runnable processes
 on 8 cores, where the target took 69 s. With every task pinned to one
 core (``taskset -c 6 make formal``), so that the times add up, it took 215 s.
 Under load the pdr tasks slow down far more than the others, so the times are
-a guide only.
+a guide only. The window's three tasks were measured alone, with
+``make formal FORMAL_JOBS=formal/fme_window_full_ring.sby``, after the write
+stage was added to the ring.
 
 ==================================  ==================  ========================  ========  ======
 task                                method              size                      time (s)  result
@@ -89,9 +91,9 @@ task                                method              size                    
 ``fme_fifo_depth3``                 pdr                 3 entries, 4-bit words    1         PASS
 ``fme_fifo_depth4``                 pdr                 4 entries, 4-bit words    2         PASS
 ``fme_skid``                        pdr                 4-bit words               1         PASS
-``fme_window_full_ring_runs``       pdr                 rows of 1920, words free  43        PASS
-``fme_window_full_ring_rows``       pdr                 rows of 1920, words free  5         PASS
-``fme_window_full_ring_search``     pdr                 rows of 1920, words free  19        PASS
+``fme_window_full_ring_runs``       pdr                 rows of 1920, words free  30        PASS
+``fme_window_full_ring_rows``       pdr                 rows of 1920, words free  7         PASS
+``fme_window_full_ring_search``     pdr                 rows of 1920, words free  18        PASS
 ``fme_job_context_epochs``          scorr, then pdr     one context, 128x128      19        PASS
 ``fme_job_context_binding``         k-induction, k = 3  one context, 128x128      2         PASS
 ``fme_job``                         k-induction, k = 8  one context, 2x2 CTUs     4         PASS
