@@ -20,12 +20,16 @@ module fme_ram_sp_checker #(
 
   assign checker_read = ram_en_i && !ram_we_i;
 
-  // with output registers, read data changes one cycle later
+  // With output registers, read data changes one cycle later. The read flags of the wrapper
+  // and of this checker have no reset, so the check waits two cycles past arming for both.
+  bit [1:0] checker_settle_q;
+
   always_ff @(posedge clk) begin
-    checker_read_q <= checker_read;
+    checker_read_q   <= checker_read;
+    checker_settle_q <= {checker_settle_q[0], checker_armed_q};
   end
 
-  assign checker_data_read = OUTPUT_REG ? checker_read_q : checker_read;
+  assign checker_data_read = OUTPUT_REG ? (checker_read_q || !checker_settle_q[1]) : checker_read;
 
   // The memory has no reset, so checks start once the enable has first been known.
   always_ff @(posedge clk) begin
