@@ -16,24 +16,24 @@ module fme_window_full_ring_props
     input logic        [FULL_BANKS-1:0][12:0] ring_rd_addr
 );
 
-  logic                   rst_n;
+  logic                            rst_n;
   // Bank commands are cut away, so only the control of the write side is kept.
   full_bank_cmd_t [FULL_BANKS-1:0] ring_cmd;
-  word_t                  ring_wdata;
-  logic                   ring_push_room;
-  logic                   ring_written;
-  logic                   ring_drain;
-  logic                   ring_item_landed;
-  logic                   ring_read_hold;
-  logic  [  PendingW-1:0] pending_q;
-  logic  [      RunW-1:0] run_q;
-  logic  [     WaitW-1:0] wait_q;
-  logic  [FULL_BANKS-1:0] read_last_q;
-  logic                   hold_last_q;
-  logic                   read_span_ok;
+  word_t                           ring_wdata;
+  logic                            ring_push_room;
+  logic                            ring_written;
+  logic                            ring_drain;
+  logic                            ring_item_landed;
+  logic                            ring_read_hold;
+  logic           [  PendingW-1:0] pending_q;
+  logic           [      RunW-1:0] run_q;
+  logic           [     WaitW-1:0] wait_q;
+  logic           [FULL_BANKS-1:0] read_last_q;
+  logic                            hold_last_q;
+  logic                            read_span_ok;
 
   // reset in the first cycle only
-  logic                   reset_done_q = 1'b0;
+  logic                            reset_done_q = 1'b0;
 
   always @(posedge clk) begin
     reset_done_q <= 1'b1;

@@ -17,9 +17,9 @@ module fme_window_dec_write_twin
   // before the hold would rise, so each word may cost a whole stall run and its hold.
   localparam int WaitLimit = DEC_TILE * (DEC_DRAIN_WAIT + 2);
 
-  int twin_pending_q;
-  int twin_run_q;
-  int twin_wait_q;
+  int   twin_pending_q;
+  int   twin_run_q;
+  int   twin_wait_q;
   logic twin_tile_end;
 
   assign twin_tile_end = ring_beat_valid && (ring_beat_index == 4'hf);
@@ -44,9 +44,7 @@ module fme_window_dec_write_twin
   default clocking twin_clock @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  dec_twin_room_a :
+  default disable iff (!rst_n); dec_twin_room_a :
   assert property (ring_beat_valid && ring_beat_index == '0 |-> ring_room)
   else $error("dec write twin: tile started with both buffers full");
 

@@ -2,24 +2,24 @@ module fme_window_dec_write
   import fme_pkg::*;
   import fme_window_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         ring_beat_valid,
-    input  logic        [           3:0] ring_beat_index,
-    input  word_t                        ring_beat,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           ring_beat_valid,
+    input  logic          [           3:0] ring_beat_index,
+    input  word_t                          ring_beat,
     // placement fields only, the rest belongs to the other clients
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fill_burst_t                  ring_burst,
+    input  fill_burst_t                    ring_burst,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [ DEC_BANKS-1:0] ring_rd_en,
-    input  logic        [DEC_ADDR_W-1:0] ring_rd_addr,
-    output dec_bank_cmd_t [DEC_BANKS-1:0] ring_cmd,
-    output word_t       [DEC_GROUPS-1:0] ring_wdata,
-    output logic                         ring_room,
-    output logic                         ring_tile_written,
-    output logic                         ring_tile_done,
-    output logic                         ring_item_landed,
-    output logic                         ring_read_hold
+    input  logic          [ DEC_BANKS-1:0] ring_rd_en,
+    input  logic          [DEC_ADDR_W-1:0] ring_rd_addr,
+    output dec_bank_cmd_t [ DEC_BANKS-1:0] ring_cmd,
+    output word_t         [DEC_GROUPS-1:0] ring_wdata,
+    output logic                           ring_room,
+    output logic                           ring_tile_written,
+    output logic                           ring_tile_done,
+    output logic                           ring_item_landed,
+    output logic                           ring_read_hold
 );
 
   localparam int TILE_BEATS = DEC_TILE;
@@ -156,8 +156,7 @@ module fme_window_dec_write
 
   always_comb begin
     for (int bank = 0; bank < DEC_BANKS; bank++) begin
-      bank_write[bank] = group_write[bank%GROUPS] &&
-          (group_bank[bank%GROUPS] == DEC_BANK_W'(bank));
+      bank_write[bank] = group_write[bank%GROUPS] && (group_bank[bank%GROUPS] == DEC_BANK_W'(bank));
     end
   end
 

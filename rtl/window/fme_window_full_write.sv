@@ -4,19 +4,19 @@ module fme_window_full_write
 #(
     parameter int MAX_WIDTH = 3840
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          ring_push_valid,
-    input  full_write_t                                   ring_push,
-    input  logic        [FULL_BANKS-1:0]                  ring_rd_en,
-    input  logic        [FULL_BANKS-1:0][FULL_ADDR_W-1:0] ring_rd_addr,
-    output full_bank_cmd_t [FULL_BANKS-1:0]               ring_cmd,
-    output word_t                                         ring_wdata,
-    output logic                                          ring_push_room,
-    output logic                                          ring_written,
-    output logic                                          ring_drain,
-    output logic                                          ring_item_landed,
-    output logic                                          ring_read_hold
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             ring_push_valid,
+    input  full_write_t                                      ring_push,
+    input  logic           [FULL_BANKS-1:0]                  ring_rd_en,
+    input  logic           [FULL_BANKS-1:0][FULL_ADDR_W-1:0] ring_rd_addr,
+    output full_bank_cmd_t [FULL_BANKS-1:0]                  ring_cmd,
+    output word_t                                            ring_wdata,
+    output logic                                             ring_push_room,
+    output logic                                             ring_written,
+    output logic                                             ring_drain,
+    output logic                                             ring_item_landed,
+    output logic                                             ring_read_hold
 );
 
   localparam int CountWidth = $clog2(FULL_BUFFER_BEATS + 1);

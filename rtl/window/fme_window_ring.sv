@@ -4,18 +4,18 @@ module fme_window_ring
 #(
     parameter int MAX_WIDTH = 3840
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  full_bank_cmd_t [ FULL_BANKS-1:0]                  ring_full_cmd,
-    input  word_t                                             ring_full_wdata,
-    input  logic                                              ring_full_read,
-    input  logic           [FULL_BANK_W-1:0]                  ring_full_rotate,
-    input  dec_bank_cmd_t  [  DEC_BANKS-1:0]                  ring_dec_cmd,
-    input  word_t          [ DEC_GROUPS-1:0]                  ring_dec_wdata,
-    input  logic                                              ring_dec_read,
-    input  logic           [ DEC_BANK_W-1:0]                  ring_dec_first,
-    input  logic           [            1:0]                  ring_dec_col,
-    output word_t          [FULL_READ_WORDS-1:0]              ring_full_words,
+    input  logic                                                                   clk,
+    input  logic                                                                   rst_n,
+    input  full_bank_cmd_t [     FULL_BANKS-1:0]                                   ring_full_cmd,
+    input  word_t                                                                  ring_full_wdata,
+    input  logic                                                                   ring_full_read,
+    input  logic           [    FULL_BANK_W-1:0]                                   ring_full_rotate,
+    input  dec_bank_cmd_t  [      DEC_BANKS-1:0]                                   ring_dec_cmd,
+    input  word_t          [     DEC_GROUPS-1:0]                                   ring_dec_wdata,
+    input  logic                                                                   ring_dec_read,
+    input  logic           [     DEC_BANK_W-1:0]                                   ring_dec_first,
+    input  logic           [                1:0]                                   ring_dec_col,
+    output word_t          [FULL_READ_WORDS-1:0]                                   ring_full_words,
     output logic           [DEC_READ_GROUPS-1:0][DEC_GROUP_ROWS-1:0][SAMPLE_W-1:0] ring_dec_span
 );
 
@@ -73,7 +73,7 @@ module fme_window_ring
 
   // banks
   word_t [FULL_BANKS-1:0] full_data;
-  word_t [DEC_BANKS-1:0] dec_data;
+  word_t [ DEC_BANKS-1:0] dec_data;
 
   for (genvar bank = 0; bank < FULL_BANKS; bank++) begin : g_full
     fme_ram_sp #(
