@@ -35,6 +35,6 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN  = 40
 export SETUP_SLACK_MARGIN = 0
 
-# the neighbour clock of the ports takes the tree's latency before repair
+# the port delays are tied to a register of the tree before repair
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(LAYOUT_DIR)post_cts.tcl

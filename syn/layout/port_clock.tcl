@@ -12,19 +12,78 @@ proc tree_arrivals {corner} {
   return [list $earliest $latest]
 }
 
-# neighbour clock latency
-# The neighbour clock takes the middle of the block's own tree. A single constraint
-# mode holds one latency for setup and one for hold at every corner, so setup takes
-# the slow corner's tree and hold the fast one's, where each check binds. Hold at the
-# slow corner is then timed against a neighbour that is earlier than it would be,
-# which is safe. corner_slack.tcl times each corner alone.
-proc align_port_clock {setup_corner hold_corner} {
-  set clock [get_clocks clk_ports]
-  foreach {analysis corner} [list -max $setup_corner -min $hold_corner] {
-    if {![info exists middle($corner)]} {
-      lassign [tree_arrivals $corner] earliest latest
-      set middle($corner) [expr {($earliest + $latest) / 2.0}]
+# register in the middle of the tree
+# The slow corner's late arrival and the fast corner's early arrival are the largest
+# and smallest of every corner, so the two pin properties give each corner's own tree.
+proc middle_register {} {
+  lassign [tree_arrivals WC] earliest latest
+  set middle_wc [expr {($earliest + $latest) / 2.0}]
+  lassign [tree_arrivals BC] earliest latest
+  set middle_bc [expr {($earliest + $latest) / 2.0}]
+  set best ""
+  foreach pin [all_registers -clock_pins -rise_clock clk] {
+    set wc [get_property $pin arrival_max_rise]
+    set bc [get_property $pin arrival_min_rise]
+    set distance [expr {abs($wc - $middle_wc) + abs($bc - $middle_bc)}]
+    if {$best eq "" || $distance < $best_distance} {
+      set best $pin
+      set best_distance $distance
+      set best_arrivals [list $wc $bc]
     }
-    set_clock_latency -source $analysis $middle($corner) $clock
   }
+  if {$best eq ""} {
+    error "no register clocked by clk"
+  }
+  puts [format "reference %s WC %.1f of middle %.1f, BC %.1f of middle %.1f" \
+    [get_full_name $best] [lindex $best_arrivals 0] $middle_wc [lindex $best_arrivals 1] $middle_bc]
+  return $best
+}
+
+# port delays against one register
+# OpenSTA keeps a delay for each reference pin, so the port delays are read back from
+# the constraints, removed and set again with the register as -reference_pin.
+proc anchor_ports {pin} {
+  set file [file tempfile path port_delays.sdc]
+  close $file
+  write_sdc -no_timestamp $path
+  set channel [open $path]
+  set constraints [string map [list "\\\n" " "] [read $channel]]
+  close $channel
+  file delete $path
+
+  set reference "-reference_pin \[get_pins {[get_full_name $pin]}\]"
+  set delays {}
+  foreach line [split $constraints "\n"] {
+    if {![regexp {^set_(input|output)_delay } $line]} {
+      continue
+    }
+    regsub {\s-reference_pin \[get_pins \{[^\}]*\}\]} $line "" line
+    if {![regsub {\s-add_delay\s} $line " -add_delay $reference " line]} {
+      error "unexpected port delay: $line"
+    }
+    lappend delays $line
+  }
+  if {[llength $delays] == 0} {
+    error "no port delays to anchor"
+  }
+
+  unset_input_delay -clock clk [all_inputs]
+  unset_output_delay -clock clk [all_outputs]
+  foreach line $delays {
+    eval $line
+  }
+}
+
+# reference pins of the port delays in a written SDC
+proc sdc_reference_pins {path} {
+  set channel [open $path]
+  set constraints [read $channel]
+  close $channel
+  set pins {}
+  foreach {match pin} [regexp -all -inline {\-reference_pin \[get_pins \{([^\}]*)\}\]} $constraints] {
+    if {$pin ni $pins} {
+      lappend pins $pin
+    }
+  }
+  return $pins
 }

@@ -1,8 +1,8 @@
 # timing repair after the clock tree
 # The flow's own repair after the tree is skipped (SKIP_CTS_REPAIR_TIMING), because
-# it would run before the neighbour clock takes the tree's insertion delay.
+# it would run before the port delays are tied to a register of the tree.
 source [file join [file dirname [info script]] port_clock.tcl]
-align_port_clock WC BC
+anchor_ports [middle_register]
 repair_timing_helper
 detailed_placement
 check_placement -verbose
