@@ -368,17 +368,20 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   figure is stated, not held to the full-width target.
 - Random cases draw a write error rarely (9 of the 120 cases of seeds 1 to 60
   at the two builds, none of seeds 1 to 4), so `make test` adds seed 22 at the large
-  build and 26 at the small build, which draw one. The directed cases
-  `write_error_read_error`, `write_error_abort` and `write_error_dependency`
-  meet a write error with a read error, an abort and a failed dependency in
-  one picture. In every run the read error and the abort reached the picture
-  before the write error, so the other order, which the model accepts, has
-  not been seen.
-- The reference model bounds the CTUs done of a picture that ends with a
-  source read error below the picture's CTU count, although a read error on
-  the second-to-last CTU could in principle leave every CTU done. A picture
-  that only an abort ended counts as never run unless its case injects a
-  fault into it. Neither rule is reached by a present case.
+  build and 26 at the small build, which draw one. `write_error_read_error`,
+  `write_error_abort` and `write_error_dependency` meet a write error with a
+  read error, an abort and a failed dependency in one picture by timing, and
+  in every run the read error and the abort came first. `write_first_read_error`
+  and `write_first_abort` fix the other order by holding a source read of the
+  picture in the testbench memory until the write error has been answered and
+  no write has moved for 64 cycles, a margin that suits the present job unit.
+  The pictures that fail in these cases search no reference, so no window read
+  waits behind a held burst. No case fixes the order of a write error and a
+  failed dependency, or of a write error and a window or field read error.
+- The reference model counts a picture that only an abort ended as never run,
+  unless its case holds the abort until the picture has started every CTU
+  (`abort_all_started`), because the host cannot otherwise tell whether it was
+  dispatched. No other case lets a later picture read such a picture's output.
 - Two runs reach their cover points by timing that suits the present design.
   `register_port` skews its register read and write by at most one cycle,
   which met in two of six trials, and the stall runs hold every notify beat
@@ -387,16 +390,21 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   buffering can take either point away, and `make coverage` then reports it.
 - The same-cycle cases steer their register writes by offsets from port
   events that fit the present pipeline; a change of latency needs a new sweep,
-  and the required cover point fails until then. Partial write strobes are
-  not tested on RING_TAIL, W1C or write-only registers. The doorbell-during-
-  abort cover point can undercount when two contexts abort at once.
-- The record writer's acknowledgement proof does not close (`FORMAL_KNOWN`).
-  With the added lemmas its induction step is undecided, and pdr without them
-  does not converge (doc/formal.rst). The best result is a bounded check to 40
-  cycles, which reaches only the first CTU's acknowledgement, and the
-  simulation twin checks every CTU. The rule that fails every CTU after a
-  picture's first failed write sits in that proof, so only the twin and the
-  record writer's unit testbench check it. The job unit's rules for the
+  and the required cover point fails until then. The doorbell-during-abort
+  cover point can undercount when two contexts abort at once.
+- Partial write strobes on RING_TAIL, the W1C bits and the write-only
+  registers are tested in the register unit testbench only. ABORT is tried on
+  an idle context and COMMIT with a valid configuration only, and no cover
+  point counts a partial strobe on these registers (`cov_partial_strobe`
+  counts any partial strobe).
+- The record writer's acknowledgement proof closes only with a 4-entry burst
+  queue, a 2-entry notify queue and 4-bit counts (the writer has 16 and 8).
+  It covers every CTU at those sizes, including the rule that a failed write
+  fails the rest of its picture, and a cover reaches the slot's next picture
+  at cycle 105 (doc/formal.rst). At the writer's own sizes only the first
+  acknowledgement of a stream is checked formally, and the simulation twin
+  checks every CTU. The AXI manager's write proof numbers bursts modulo 4,
+  which holds because its write skids keep at most two bursts. The job unit's rules for the
   co-located field and for a failed output two pictures back are checked in
   simulation only. The record writer is proved at small sizes,
   the job unit with one context, and completion-entry order and the QP table
@@ -404,8 +412,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   proof bounds the bursts on the bus but not the requests held in its client
   buffers. Proofs start from reset only.
 - The register unit testbench's 16-bit epoch wrap test (65,536 commits,
-  about 4 million cycles) runs only with the first seed of each build in the
-  event simulator, not in the compiled run that `make coverage` uses.
+  about 4 million cycles) runs in the event simulator with the first seed of
+  each build, and at the large build only in the compiled run of `make test`
+  and the register run of `make coverage`. The compiled run takes about 4 to
+  5 minutes for it, against about 10 s in the event simulator, so the register
+  unit starts among the first steps of `make test`.
 - The decimated ring's read hold bounds a tile's wait at 16 x 273 cycles,
   a long wait for a reader that keeps its banks busy, because its limit must
   exceed the coarse search's runs of up to 270 reads. The bound and the hold
