@@ -37,6 +37,10 @@ module fme_window_checker
     input logic                                            head_colmv_use_q,
     input seq_t                                            head_seq_q,
     input seq_t                                            tail_seq_q,
+    input logic                                            full_req_valid_q,
+    input logic                                            full_req_ready_q,
+    input logic                                            dec_req_valid_q,
+    input logic                                            dec_req_ready_q,
     input logic          [ REF_COUNT-1:0]                  full_push_valid,
     input logic          [ REF_COUNT-1:0]                  full_push_room,
     input logic          [ REF_COUNT-1:0]                  dec_tile_valid,
@@ -286,6 +290,13 @@ module fme_window_checker
   assert property (me_win_full_req_valid |-> win_me_fine_ready[me_win_full_req.ref_sel])
   else $error("window: full-resolution read before the window is resident");
 
+  // A read in stage 1 uses the picture edges registered from the head a cycle before, so
+  // the head must have stayed on the read's picture since the ready bit it met was formed.
+  window_read_picture_a :
+  assert property ((full_req_valid_q && full_req_ready_q) || (dec_req_valid_q && dec_req_ready_q)
+                   |-> $past(head_loaded_q) && ($past(head_seq_q) == $past(head_seq_q, 2)))
+  else $error("window: read in stage 1 after the head left its picture");
+
   window_dec_read_ready_a :
   assert property (me_win_dec_req_valid |-> win_me_coarse_ready[me_win_dec_req.ref_sel])
   else $error("window: decimated read before the window is resident");
@@ -371,6 +382,10 @@ bind fme_window_control fme_window_checker u_fme_window_checker (
     .head_colmv_use_q(head_colmv_use_q),
     .head_seq_q(head_seq_q),
     .tail_seq_q(tail_seq_q),
+    .full_req_valid_q(full_req_valid_q),
+    .full_req_ready_q(full_req_ready_q),
+    .dec_req_valid_q(dec_req_valid_q),
+    .dec_req_ready_q(dec_req_ready_q),
     .full_push_valid(full_push_valid),
     .full_push_room(full_push_room),
     .dec_tile_valid(dec_tile_valid),

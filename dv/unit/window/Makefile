@@ -23,7 +23,8 @@ SLANG     ?= slang
 # dependency_errors: late write acknowledgements and read errors together.
 # full_busy: a full-resolution read every cycle on the same six banks, which the window
 # must hold now and then for its fills. dec_busy: the same with a decimated read every
-# cycle on the same seven banks.
+# cycle on the same seven banks. zero_limit: pictures cut to no CTU before the head reaches
+# them, two back to back, between pictures that use their own fields.
 RUNS := \
   mixed_small:1:+ctu_cycles=200 \
   mixed_random_latency:2:+ctu_cycles=300+latency_min=20+latency_max=400+ready_percent=40 \
@@ -40,7 +41,9 @@ RUNS := \
   full_busy:12:+ctu_cycles=1000+full_busy \
   full_busy_large:13:+ctu_cycles=1000+full_busy-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
   dec_busy:14:+ctu_cycles=1500+dec_busy \
-  dec_busy_large:15:+ctu_cycles=1500+dec_busy-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
+  dec_busy_large:15:+ctu_cycles=1500+dec_busy-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
+  zero_limit:16:+ctu_cycles=200+scenario=zero_limit \
+  zero_limit_fast:17:+ctu_cycles=20+scenario=zero_limit
 
 run_name = $(word 1,$(subst :, ,$(1)))
 run_seed = $(word 2,$(subst :, ,$(1)))

@@ -481,7 +481,7 @@ module tb_fme_window #(
     job_slot_cfg[slot] = cfg;
     job_slot_state[slot] = '{
         busy: 1'b1,
-        ctu_limit: cfg.ctu_count,
+        ctu_limit: (pic.limit_at == 0) ? 12'(pic.limit_to) : cfg.ctu_count,
         ctus_acked: '0,
         ended: 1'b0,
         failed: 1'b0
@@ -611,6 +611,56 @@ module tb_fme_window #(
     dec_history[0].valid <= dec_now.valid && win_me_dec_req_ready;
   end
 
+  // co-located outputs of a CTU, all invalid when its picture uses no field
+  function automatic bit field_matches(int p, int index);
+    picture_t pic = pictures[p];
+    for (int r = 0; r < REF_COUNT; r++) begin
+      for (int block = 0; block < BLOCK_COUNT; block++) begin
+        mv_t got = win_me_colmv[r][block];
+        if (pic.colmv_use) begin
+          if (!got.valid || got.mvx !== saturate(
+                  field[pic.field][index][block][2*r]
+              ) || got.mvy !== saturate(
+                  field[pic.field][index][block][2*r+1]
+              )) begin
+            return 1'b0;
+          end
+        end else if (got.valid) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The head is followed here from the done pulses and the slot limits, not from the
+  // window, and the field outputs are compared with it in every cycle the ready bit is high.
+  int head_picture = 0;
+  int head_index = 0;
+  longint field_checks = 0;
+
+  always @(posedge clk) begin : check_field
+    if (rst_n && win_me_colmv_ready) begin
+      if (head_picture >= picture_count || !pic_dispatched[head_picture]) begin
+        $error("co-located ready with no picture at the head");
+        error_count++;
+      end else if (!field_matches(head_picture, head_index)) begin
+        $error("picture %0d CTU %0d: co-located ready with another CTU's field", head_picture,
+               head_index);
+        error_count++;
+      end
+      field_checks++;
+    end
+    if (me_win_ctu_done) begin
+      head_index++;
+    end
+    while (head_picture < picture_count && pic_dispatched[head_picture] &&
+           head_index >= int'(job_slot_state[pic_slot[head_picture]].ctu_limit)) begin
+      head_picture++;
+      head_index = 0;
+    end
+  end
+
   // one of the searched references, or none
   function automatic int pick_ref(bit [1:0] ref_use);
     if (ref_use == 2'b11) return int'($urandom_range(0, 1));
@@ -667,26 +717,9 @@ module tb_fme_window #(
     end
 
     // co-located field of the head CTU
-    for (int r = 0; r < REF_COUNT; r++) begin
-      for (int block = 0; block < BLOCK_COUNT; block++) begin
-        mv_t got = win_me_colmv[r][block];
-        if (pic.colmv_use) begin
-          if (!got.valid || got.mvx !== saturate(
-                  field[pic.field][index][block][2*r]
-              ) || got.mvy !== saturate(
-                  field[pic.field][index][block][2*r+1]
-              )) begin
-            $error("picture %0d CTU %0d block %0d ref %0d: field %0d,%0d,%0d expected %0d,%0d", p,
-                   index, block, r, got.valid, got.mvx, got.mvy, saturate(
-                   field[pic.field][index][block][2*r]), saturate(
-                   field[pic.field][index][block][2*r+1]));
-            error_count++;
-          end
-        end else if (got.valid) begin
-          $error("picture %0d CTU %0d: field valid without the field", p, index);
-          error_count++;
-        end
-      end
+    if (!field_matches(p, index)) begin
+      $error("picture %0d CTU %0d: co-located field differs from the picture's field", p, index);
+      error_count++;
     end
 
     // A full-resolution request that the window holds is offered again until it is
@@ -913,6 +946,24 @@ module tb_fme_window #(
       add_picture(MAX_WIDTH, 128, 2'b11, 1'b1, 0, 1, 0);
       add_picture(MAX_WIDTH - 216, 72, 2'b11, 1'b0, 2, 3, 0);
       add_picture(MAX_WIDTH, 128, 2'b11, 1'b1, 1, 0, 0);
+    end else if (scenario == "zero_limit") begin
+      // Pictures cut to no CTU before the head reaches them, two of them back to back,
+      // stand between pictures that use their own fields.
+      fill_plane(0, 192, 128);
+      fill_plane(1, 192, 128);
+      fill_plane(2, 256, 120);
+      fill_field(0, 12);
+      fill_field(1, 12);
+      fill_field(2, 8);
+      add_picture(192, 128, 2'b11, 1'b1, 0, 1, 0);
+      add_picture(256, 120, 2'b11, 1'b1, 2, 2, 2, -1, 0, 0);
+      add_picture(192, 128, 2'b00, 1'b0, 0, 0, 0, -1, 0, 0);
+      add_picture(192, 128, 2'b11, 1'b1, 1, 0, 1);
+      add_picture(256, 120, 2'b01, 1'b0, 2, 2, 0, -1, 0, 0);
+      add_picture(192, 128, 2'b10, 1'b1, 0, 1, 0, -1, 0, 0);
+      add_picture(256, 120, 2'b11, 1'b1, 2, 2, 2);
+      add_picture(192, 128, 2'b11, 1'b0, 1, 0, 0, -1, 0, 0);
+      add_picture(192, 128, 2'b11, 1'b1, 0, 1, 1);
     end else if (scenario == "wide") begin
       fill_plane(0, 640, 328);
       fill_plane(1, 640, 328);
@@ -974,6 +1025,11 @@ module tb_fme_window #(
     end
     $display("reads checked: %0d full rows, %0d decimated columns, peak %0d bursts outstanding",
              full_reads, dec_reads, outstanding_peak);
+    $display("co-located outputs checked in %0d cycles of the ready bit", field_checks);
+    if (field_checks == 0) begin
+      $error("the co-located outputs were never checked");
+      error_count++;
+    end
     $display("full-resolution requests held: %0d cycles", full_held);
     if (full_busy && full_held == 0) begin
       $error("the busy reader was never held");
