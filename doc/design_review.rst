@@ -598,3 +598,130 @@ behaviour, that run was made.
 
 Row 16's fault cannot occur since row 26, because a second COMMIT during a
 copy is rejected.
+
+Window cache split
+------------------
+
+The split of the window cache into a control unit and two ring units was
+reviewed from the requirements and the plan alone, without the RTL, which
+gave rows 37 to 42. Some rows were written against plan text that had
+already changed. Each row was then checked against the RTL of the split
+design. None of the six faults is present there, so the RTL is unchanged.
+The plan text of rows 38 to 42 was corrected or made explicit, and the
+checks the rows suggest were added where they were cheap. The top-level
+cases named below were run on the split RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 37
+     - The coarse search took each column three cycles after its request,
+       while ``WIN_DEC_LATENCY`` is larger, so every candidate met the
+       window of another ``dx``.
+     - high
+     - No fault in the RTL. The coarse search carries each column's flags on
+       a pipe of ``WIN_DEC_LATENCY`` stages (8) and takes the column at its
+       end, and Coarse search already says so.
+     - ``make -C dv/unit/motion test``, whose window model returns data at
+       the parameter latency. Every top-level case compares the records.
+   * - 38
+     - A step-0 gate clipped to the last column of the walker's own picture
+       opens too early when the previous picture is wider, so a 1920-wide
+       picture overwrote rows that the last CTUs of a 3840-wide picture
+       still read.
+     - high
+     - No fault in the RTL. The walker registers the previous picture's
+       column count and last-row start when it finishes that picture and
+       clips the step-0 reach to that picture's last column. Fill order
+       now says so, and that an item of a column the previous picture does
+       not have opens at once.
+     - ``window_step0_narrow`` (wide picture before a narrow one, both
+       builds) and ``window_step0_wide`` (perf-quick, large build), run on
+       the split RTL.
+   * - 39
+     - The Read pipelines table read as if each cycle loaded a register at
+       its end, which gives ten registers and a row in cycle 11, and a
+       write three cycles after its drain decision.
+     - medium
+     - No fault in the RTL, whose stages match the latencies. The table
+       now names the register loaded at the end of each cycle: command
+       registers in 1, ring bank registers in 2, macro read in 3,
+       ``OUTPUT_REG`` in 4, ring words in 5, reference select in 6, shift
+       in 7 and the row register in 8, seen in cycle 9 (the column in 8).
+       The drain decision is in 1 and the write in the macro in 3.
+     - Window unit testbench, which checks every row and column exactly
+       ``WIN_FULL_LATENCY`` and ``WIN_DEC_LATENCY`` cycles after its
+       request against the picture model, with a request in three cycles
+       of four.
+   * - 40
+     - A landed position that moves only when every credit is back stalls
+       a wide picture's first CTUs behind the whole step-0 stream.
+     - medium
+     - No fault in the RTL. The landing flags the last kept word or tile of
+       an item, two cycles after its decision, and the walker then takes
+       the item's position from its tag FIFO. The every-credit rule is
+       kept only for items without a burst. Landing and write stage now
+       says so.
+     - ``wide_sustained`` (perf-quick, large build), figure in the
+       results below. The window unit testbench's wide runs hold every
+       picture after the first within two cycles of waiting.
+   * - 41
+     - Pictures with a CTU limit of 0 leave the head without a done, and
+       ready bits formed for an earlier head could be high for the next
+       picture before its field had landed.
+     - medium
+     - No fault in the RTL. Every ready bit requires a loaded head below
+       its limit, so an unloaded head or one at its limit gives all bits
+       low, and a new picture's bits are first formed from its own loaded
+       head. Slot table and picture queue now says so.
+     - Window unit testbench scenario ``zero_limit`` (two zero-limit
+       pictures back to back between pictures that use their own fields,
+       at 200 and 20 cycles a CTU) with the field check of row 42, and
+       ``window_zero_limit`` on both builds. A copy with the bits formed
+       from the loaded head alone fails both the new check and the
+       window checker.
+   * - 42
+     - Field outputs loaded through select registers cannot follow a done
+       of their own cycle, so the ready bit would be high for one cycle
+       with the previous CTU's vectors.
+     - low
+     - No fault in the RTL. Each group's select is its register copy
+       exclusive-ored with the pop of the head entry, which happens in the
+       done cycle, so the outputs and the ready bit change on the same
+       edge. Co-located field now says which.
+     - The window unit testbench follows the head from the done pulses and
+       slot limits and compares ``win_me_colmv`` with that CTU's field in
+       every cycle ``win_me_colmv_ready`` is high. A copy without the
+       exclusive-or fails it in each of the three runs tried.
+
+The window checker also asserts that a read in stage 1 follows a cycle in
+which the head was loaded and on the same picture as the cycle before, so
+the picture edges registered from the head are those of the read's own
+picture. The window unit testbench's search model stops its requests one
+cycle before the done, and the interface allows that, so reads of a CTU can
+still be in the pipeline when the head moves, and no assertion that the
+pipeline is then empty was added. A fill that the done
+releases raises its first burst two cycles later and is written only after
+the memory's reply, which is not asserted.
+
+The review worked these cases through without finding a fault:
+
+* A read of a row in the cycle its last word lands, which only delays the
+  drain, and a read and a write of one stage-1 cycle, which reach the
+  macros together on different banks.
+* A picture switch with reads in flight, and an abort with reads
+  outstanding, where the head leaves at once, stale bursts land in client
+  order and ``win_job_slot_reading`` stays set until the last beat.
+* The registered slot fields, which are seen before a released slot is
+  written again.
+* 2160 to 1080 rows in one context, the edge clamps, and both holds with
+  the write stage added.
+* The budget of the longer decimated latency, six cycles a CTU after the
+  last coarse column (twelve in the small build), and the landing queue,
+  which holds each burst before its first beat.

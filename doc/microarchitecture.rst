@@ -584,8 +584,12 @@ and leaves the picture when its index reaches the slot's ``ctu_limit``, so a
 picture cut short by an error or abort is left at once. The ready bits are
 registered. In the cycle of ``me_win_ctu_done`` they are computed for the
 next CTU instead of the current one, so the bits are already valid for the
-new head in the following cycle. A reference the picture does not search is
-reported ready.
+new head in the following cycle. After a picture's last CTU the next CTU is
+outside the limit and every bit is low. A head that is not yet loaded, or
+that has reached its limit, gives no bit either, so a picture whose limit is
+0 passes in two cycles (load and leave) with every bit low, and the bits of a
+new picture are first formed in the cycle after its head is loaded. A
+reference the picture does not search is reported ready.
 
 ``win_me_coarse_ready[r]`` and ``win_me_fine_ready[r]`` compare the ring's
 landed position with the last fill item the head CTU needs: the same CTU row
@@ -616,7 +620,11 @@ ring rows that are still needed. For step ``s > 0`` the gate opens when the
 head has passed the CTU of row ``s - 1`` at the item's column plus the reach
 (three columns full, two decimated), clipped to the last column. Step 0
 waits in the same way on the last CTU row of the previous picture that used
-the ring. A picture whose head has already moved past it is abandoned. A
+the ring, with the reach clipped to the last column of that picture, which
+the walker registers when it finishes the picture. An item of a column that
+the previous picture does not have opens at once, because the previous
+picture reads nothing there but samples it replaces by its edge. A picture
+whose head has already moved past it is abandoned. A
 decimated item whose source is the predecessor's own output also waits until
 the predecessor has acknowledged that CTU or has ended.
 
@@ -670,10 +678,14 @@ drive the macros with no logic between. A write therefore reaches its macro
 two cycles after the drain decision, in the same cycle as the reads decided
 beside it, and never meets a read at its bank. The landed position and the
 walker's credit of a drained word or a written tile move two cycles after the
-decision, once the write is in the macro. The walker takes its own position
-as landed only when every credit is back, so no ready bit can rise before the
-rows it covers are written. A row is read at the earliest four cycles after
-the ready bit that covers it rises.
+decision, once the write is in the macro. The landing marks the last kept
+word of an item's last burst, or its last tile, as the item's end, and the
+walker then moves its landed position to the next entry of its tag FIFO, so
+every item lands on its own while later bursts are still in flight. Items
+without a burst (rows past the picture's bottom, or a reference the picture
+does not search) are taken as landed only once every credit is back. No
+ready bit can rise before the rows it covers are written, and a row is read
+at the earliest four cycles after the ready bit that covers it rises.
 
 Holds
 ^^^^^
@@ -716,7 +728,10 @@ of the reader's two entries. ``win_me_colmv`` leaves the window from
 registers, which load the entry that the next cycle's ready bit describes:
 the head entry, or the next one in the cycle of ``me_win_ctu_done``. The entry
 select is kept in one register copy per group of 16 outputs, so no select
-drives more than 160 output bits.
+drives more than 160 output bits. Each group selects with its copy
+exclusive-ored with the pop of the head entry, which is in the cycle of the
+done, so the outputs and the ready bit of the next CTU change on the same
+clock edge.
 
 Read pipelines
 ^^^^^^^^^^^^^^
@@ -732,33 +747,42 @@ latency behind the search of the patch before.
 =====  ==========  ====================================  ================================
 cycle  unit        full resolution                       decimated
 =====  ==========  ====================================  ================================
-0      control     request and ready registered          request and ready registered
+0      control     request and the ready it met          request and the ready it met
 1      control     clamp ``y`` to the picture and ``x``  clamp ``x`` and ``y`` to the
                    to ``-69`` to ``W - 1``, row base,    decimated picture, ring row,
                    six banks and their addresses,        seven groups at one column
-                   drain decision                        address, group writes
-2      control     bank command registers, one copy      bank command registers, one
-                   per ring unit                         copy per ring unit
-3      ring        bank registers drive the macros       bank registers drive the macros
+                   drain decision, into the bank         address, group writes, into the
+                   command registers (one copy per       bank command registers
+                   ring unit)
+2      ring        bank registers beside the macros      bank registers beside the macros
+3      ring        macro read                            macro read
 4      ring        macro output registers                macro output registers
-5      ring        bank depth select, rotate the six     pick the column, order the seven
-                   words into order                      groups
+5      ring        bank depth select, six words in       pick the column, seven groups in
+                   order                                 order
 6      control     reference select                      reference select
 7      control     shift by ``x mod 16``                 pick the first row, repeat the
-                                                         edge rows
-8      control     fill left and right of the picture    column register
-9      control     70-sample row register
+                                                         edge rows, column register
+8      control     fill left and right of the picture,
+                   row register
 =====  ==========  ====================================  ================================
 
-The register of each cycle is loaded at its end, and the row or column is
-valid from its last cycle on until the next result. No request port drives logic
+Each row names the register loaded at the end of that cycle. The row is
+therefore seen from cycle 9 and the column from cycle 8, and each holds
+until the next result. A fill write decided in cycle 1 is in its macro in
+cycle 3, beside the reads of that cycle. No request port drives logic
 before its register. In cycle 1 the row base or ring row of ``y`` is looked
 up, and the banks whose words lie in the row are found for each clamp of
 ``x``, while the request is compared with the picture, and the compares then
 pick among them. The picture's last row and column, with their row base and
 banks, are registered from the head, one cycle behind it. A head's first
 ready bit follows its load by a cycle, so these registers hold the head's
-picture by the time its first request is read. Every later stage takes its
+picture by the time its first request is read. A read in stage 1 also finds
+them on its own picture after a head move, because the ready bit it met was
+formed from the head a cycle before its request, and the head leaves a
+picture only at its limit, when every bit is low. The window checker asserts
+this. A fill whose gate a done has just opened raises its first burst two
+cycles after the done and writes only after the memory's reply, long after
+the last read of the passed CTU has left its macro. Every later stage takes its
 own copy of the fields it needs.
 
 Each bank of the full-resolution ring spans three macros in depth at the
@@ -799,7 +823,7 @@ storage                        kind                             size            
 walker tags                    flops                            4 x 4 x 17         landed positions
 bank command registers         flops                            2 x 2 x 20 banks   one command a bank in the control
                                                                                    and one in the ring unit
-read pipeline registers        flops                            cycles 4 to 9      words, span, row and column
+read pipeline registers        flops                            cycles 5 to 8      words, span, row and column
 =============================  ===============================  =================  =================================
 
 Analysis
