@@ -11,8 +11,11 @@ TOP   := tb_regs
 DPI   := dv/unit/regs/regs_dpi.c -Iinclude
 SEEDS ?= 1 2 3
 # The epoch wrap takes 65,536 commits, about 4 million cycles, so the event simulator
-# runs it with the first seed of each build only. The compiled run always takes it.
+# runs it with the first seed of each build only. The compiled run of make test leaves
+# it out, because it takes minutes there against seconds in the event simulator, and
+# make coverage runs it compiled (VERILATE_WRAP=+epoch_wrap runs it here too).
 WRAP_SEEDS ?= $(firstword $(SEEDS))
+VERILATE_WRAP ?=
 SMALL := -GCONTEXTS=4 -GENGINES=1 -GMAX_WIDTH=1920 -GMAX_HEIGHT=1080
 
 .PHONY: test sim sim-small verilate
@@ -44,4 +47,4 @@ verilate:
 	cd $(ROOT) && mkdir -p $(BUILD)/verilator && \
 	  $(call SIM_VERILATE,$(LISTS),$(TOP),$(BUILD)/verilator,dv/unit/regs/regs_dpi.c -CFLAGS -I$(abspath $(ROOT)/include)) \
 	  > $(BUILD)/verilate.log 2>&1 || { tail -n 30 $(BUILD)/verilate.log; exit 1; }
-	cd $(ROOT) && $(call run_checked,$(call SIM_VERILATE_BIN,$(TOP),$(BUILD)/verilator) +verilator+seed+5 +epoch_wrap,$(BUILD)/regs_verilator.log)
+	cd $(ROOT) && $(call run_checked,$(call SIM_VERILATE_BIN,$(TOP),$(BUILD)/verilator) +verilator+seed+5 $(VERILATE_WRAP),$(BUILD)/regs_verilator.log)

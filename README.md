@@ -413,10 +413,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   buffers. Proofs start from reset only.
 - The register unit testbench's 16-bit epoch wrap test (65,536 commits,
   about 4 million cycles) runs in the event simulator with the first seed of
-  each build, and at the large build only in the compiled run of `make test`
-  and the register run of `make coverage`. The compiled run takes about 4 to
-  5 minutes for it, against about 10 s in the event simulator, so the register
-  unit starts among the first steps of `make test`.
+  each build, and compiled only in the register run of `make coverage`. The
+  compiled run of `make test` leaves it out, because there it took 4 to 15
+  minutes depending on the load, against about 10 s in the event simulator.
 - The decimated ring's read hold bounds a tile's wait at 16 x 273 cycles,
   a long wait for a reader that keeps its banks busy, because its limit must
   exceed the coarse search's runs of up to 270 reads. The bound and the hold
