@@ -299,11 +299,10 @@ PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
 PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=22
 # The refinement drives the reference and source tiles of all four engines, 29,670
 # pins, and loads its patch and source banks straight from its row ports, so it takes
-# the coarse search's pin layers. Without the second hold repair (HOLD_BUFFER_PERCENT)
-# it missed hold at BC by 18.4 ps once the flow's repair reached its buffer limit, so it
-# keeps that repair.
-PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
-                              HOLD_BUFFER_PERCENT=60
+# the coarse search's pin layers. With each corner's ports timed against its own tree it
+# needs no second hold repair (HOLD_BUFFER_PERCENT). The flow's repair after the tree
+# stops at its buffer limit, and the repair after global routing clears the rest.
+PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40
 # The motion search is laid out whole, with its units' wide buses as internal nets. It
 # takes the refinement's core utilization and second hold repair, because the refinement
 # holds most of its cells, and the units' pin layers for its own 11,887 pins. The flow's
