@@ -236,10 +236,11 @@ $(foreach index,$(build_indexes),$(eval $(call synth_rules,$(word $(index),$(TOP
 # a block that is laid out at a reduced size, and PNR_FLOW_<block> settings of the flow
 # such as a lower utilization for a block whose pins set its size.
 # PNR_BLOCKS holds the units that the top instantiates, all but the two flops of its
-# reset synchronizer. The units inside the analysis unit and the motion search are laid
-# out alone by make pnr PNR_BLOCKS="$(PNR_INNER_BLOCKS)".
+# reset synchronizer, with the window cache as its control and its ring unit. The units
+# inside the analysis unit and the motion search are laid out alone by make pnr
+# PNR_BLOCKS="$(PNR_INNER_BLOCKS)".
 PNR_BLOCKS     ?= fme_regfile fme_axi_manager fme_record_writer fme_analysis fme_mode_decision fme_job \
-                  fme_source_fetch fme_motion
+                  fme_source_fetch fme_window_control fme_window_ring fme_motion
 PNR_INNER_BLOCKS = fme_spatial fme_direction fme_motion_sad_engine fme_motion_mv_line fme_motion_partition \
                    fme_motion_coarse fme_motion_refine
 PNR_FILELIST   ?= rtl/fme_large.f
@@ -263,15 +264,22 @@ LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 # supply rails start 24 nm past the pin ends, and rows cut back to the 5 um halo made
 # them worse. The register-file wrapper no longer takes that cell.
 PNR_FLOW_fme_mode_decision ?= CORE_UTILIZATION=38 MACRO_PLACE_HALO="5 5" IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
-# The window cache is left out of PNR_BLOCKS. Its clock tree is 1.1 to 1.5 ns long at
-# the slow corner across a 1.4 mm die, and it takes the common config. Its first
-# attempt missed setup at WC on the walker's address paths and on input paths through
-# logic. With the request ports registered and the walker's address sums split, those
-# paths met, but setup missed at WC by 593.2 ps on the full-resolution read from the
-# ring macros to the row register and on the co-located address counter, and hold by
-# 23.2 ps at WC and 80.3 ps at BC, once the first hold repair had reached its buffer
-# limit and taken setup slack that setup repair could not win back.
-PNR_FLOW_fme_window ?=
+# The window cache is laid out as the two units that fme_window connects, its control
+# and its ring unit, because the whole cache spread 366 macros over a 1.4 mm die. Both
+# take the large build's sizes, and the one ring unit stands for the two copies.
+# Macros make up 97% of the ring unit's area (120 fakeram7_2048x39 and 60
+# fakeram7_256x32), so its core is sized for 40% and its macros take the decision
+# unit's 5 um halo, which leaves the macro placer room and every macro a routing
+# channel for its pins.
+PNR_PARAMS_fme_window_ring ?= MAX_WIDTH=3840
+PNR_FLOW_fme_window_ring ?= CORE_UTILIZATION=40 MACRO_PLACE_HALO="5 5"
+# The control has 11,211 pins for 103,666 cells, most of them buses to the ring units
+# and the motion search, so its pins take the motion search's two pairs of layers in a
+# core sized for 40%. Its six fakeregfile_64x64 of the write buffers take the same halo
+# as the ring unit's macros.
+PNR_PARAMS_fme_window_control ?= MAX_WIDTH=3840 MAX_HEIGHT=2160
+PNR_FLOW_fme_window_control ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
+                               MACRO_PLACE_HALO="5 5"
 # The source fetch holds each buffer entry in RAMs of its own, 64 rows deep, on 60
 # fakeregfile_64x64 in all. With one RAM for all three entries it took 48
 # fakeregfile_128x64, whose M4 power rails start 24 nm past the ends of the pins where
