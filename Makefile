@@ -312,10 +312,13 @@ PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILI
 # stops at its buffer limit, and the repair after global routing clears the rest.
 PNR_FLOW_fme_motion_refine ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40
 # The motion search is laid out whole, with its units' wide buses as internal nets. It
-# takes the refinement's core utilization and second hold repair, because the refinement
-# holds most of its cells, and the units' pin layers for its own 11,887 pins. The flow's
-# own hold repair stopped at its buffer limit with hold at -43.5 ps. Its run took about
-# two hours, with one process at 10 GB, on two threads.
+# takes the refinement's core utilization, because the refinement holds most of its
+# cells, and the units' pin layers for its own 11,887 pins. It keeps the second hold
+# repair, with which its present RTL was laid out. With each corner's ports timed
+# against its own tree, a run without it passed on the RTL before the first coarse
+# search moved beside the neighbour snapshot (155,003 hold buffers against 156,715), so
+# the repair is likely no longer needed. The run took about an hour on four threads,
+# with one process at 9.4 GB.
 PNR_PARAMS_fme_motion ?= ENGINES=4 MAX_WIDTH=3840 MAX_HEIGHT=2160
 PNR_FLOW_fme_motion ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=40 \
                        HOLD_BUFFER_PERCENT=60
