@@ -123,7 +123,7 @@ Results
 top-level runs at both builds, in the ``.ci/run`` of this release. The total
 meets the target. The common folder does not, because the macro choice
 function of the RAM wrappers (``fme_ram_1r1w``, ``fme_ram_sp``) runs only at
-elaboration, so its lines and branch arms are never counted as run. All 44
+elaboration, so its lines and branch arms are never counted as run. All 46
 cover points of the test plan were hit at every build they name.
 
 ==========  =========  ========
@@ -131,15 +131,15 @@ unit        lines %    branch %
 ==========  =========  ========
 analysis    98.9       100.0
 axi         100.0      100.0
-common      67.8       89.1
+common      69.6       90.0
 decision    99.3       99.5
-job         99.9       99.6
+job         100.0      100.0
 macros      100.0      100.0
 motion      98.6       97.0
 source      100.0      99.1
-window      98.0       98.8
+window      98.6       99.3
 writer      100.0      100.0
-total       98.1       98.6
+total       98.3       98.8
 ==========  =========  ========
 
 Lines or branches under 90% fail ``make coverage``, and so do a build, run or

@@ -73,7 +73,7 @@ include/fme_regs.h.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | the synthesis tool's lint of both builds, refusing latches, loops, undriven and multiply driven nets, and failing on any warning not waived with its reason in tools/ (none is) |
-| `make test` | unit testbenches, the top-level testbench at both builds (directed, measurement, same-cycle, four random cases a build and one more that draws a write error), all against the reference model, steps run side by side |
+| `make test` | unit testbenches, the reference model's unit test, the top-level testbench at both builds (directed, measurement, same-cycle, four random cases a build and one more that draws a write error), all against the reference model, steps run side by side |
 | `make formal` | the formal proofs in formal/ (doc/formal.rst) |
 | `make coverage` | line, branch and cover-point coverage (doc/coverage.rst, doc/test_plan.rst) |
 | `make mutants` | the 30 drawn mutants, deliberate test bugs, each on a copy of the tree |
@@ -85,10 +85,11 @@ include/fme_regs.h.
 | `make gate` | the large build's synthesized netlist (after `make synth`) against the reference model from unknown register values |
 | `make synth-unit TOP=... UNIT_FILES=...` | synthesis and timing of one unit |
 
-`.ci/run` installs what the tests need and runs `make lint elab test coverage
-mutants` one after another, with `make formal` alongside. `make -C dv perf`,
-`make synth`, `make pnr` and `make gate` are release steps outside CI. The
-tools behind each step, and their versions, are listed in tools/README.rst.
+`.ci/run` installs what the tests need, runs `make lint` and `make elab`, and
+then `make test`, `make coverage`, `make mutants` and `make formal` side by
+side, each with a share of the cores. `make -C dv perf`, `make synth`, `make
+pnr` and `make gate` are release steps outside CI. The tools behind each
+step, and their versions, are listed in tools/README.rst.
 
 The top-level testbench (dv/tb) runs cases defined in dv/tests/cases, or
 drawn from a seed by dv/model/gen_random.py. For each case the generator
@@ -109,13 +110,14 @@ otherwise.
 
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
-| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,968 | 7,571 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,295 | 9,082 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,403 | 4,411 | at most 2,500 / 10,000 | `make -C dv perf` |
-| sustained cycles per CTU, 512x320 pan | 1,924 | 6,570 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,763 | 9,310 | stated, not held | `make test` |
-| motion search engine cycles per CTU, full range, two references | 2,405 | 9,053 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,973 and 1,091 | 25,115 and 1,108 | | `make -C dv perf` |
+| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,970 | 7,572 | at most 2,500 / 10,000 | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,234 | 9,084 | | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,408 | 4,416 | at most 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, 512x320 pan | 1,931 | 6,574 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,146 | | at most 2,500 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,771 | 9,309 | stated, not held | `make test` |
+| motion search engine cycles per CTU, full range, two references | 2,406 | 9,054 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
+| bytes read and written per CTU, full width | 25,968 and 1,091 | 25,122 and 1,108 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
 | staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
@@ -123,23 +125,20 @@ otherwise.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,040,465 cells, 1,022,563 um2, 233,971 flops | 710,129 cells, 482,380 um2, 165,285 flops | | `make synth` |
+| cells, area, flops | 1,106,036 cells, 1,032,932 um2, 256,872 flops | 845,155 cells, 504,137 um2, 211,190 flops | | `make synth` |
 | RAM macros, macro bits | 484 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 20,623,808 bits | 1,152 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 8,892,864 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +20.3 ps | +86.5 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +539.9 ps (analysis unit) | +554.3 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
-| line and branch coverage of rtl/ | 98.1% of lines, 98.6% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, in `.ci/run`, with a layout's timing run beside it | 653 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME, the same load beside it | 2,039 s | | at most 30 minutes | `.ci/run` |
+| worst setup slack at the slow corner, layout estimated | +68.4 ps | +29.0 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +600.0 ps (analysis unit) | +541.2 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| line and branch coverage of rtl/ | 98.3% of lines, 98.8% of branches | | at least 90% | `make coverage` |
+| `make test` time on 8 cores, in `.ci/run` beside the other steps, with release runs beside it | 1,286 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME, with release runs beside it | 1,828 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
-`make -C dv perf` run after the window cache's request ports were registered
-and the source buffers were split by entry. Against the run before those
-changes, every sustained figure is within 0.1%, and the worst notify
-intervals moved by 26 and 13 cycles. The register-file wrapper stopped
-taking fakeregfile_128x64 after that run, a change that keeps the cycle
-counts of `quick_testsrc` and `pan_testsrc` the same to the cycle. The reconfiguration
-and register-access rows come from `make -C dv timing`, and the synthesis
-rows from `make synth`, both on the present RTL.
+`make -C dv perf` run on the released RTL, after the window cache was split
+and its reads took 9 cycles (full resolution) and 8 (decimated). Against the
+run before the split, every sustained figure moved by at most 0.4%. The
+reconfiguration and register-access rows come from `make -C dv timing`, and
+the synthesis rows from `make synth`, both on the released RTL.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -149,105 +148,117 @@ the true-displacement share in the algorithm specification (section True
 displacement).
 
 Units laid out by `make pnr`, each alone with its own pins as ports, at the
-slow (WC) and fast (BC) corners of ASAP7. The layout SDC times every port
-against a virtual clock whose source latency is the middle of the unit's own
-clock tree at that corner, measured after the tree is built, because on one
-balanced chip tree the neighbouring unit's register is clocked about as late
-as this unit's. A skew of 30 ps between units is taken off hold and added to
-setup, and the maximum and minimum port delays are those of the earlier
-budget, which took the far register's clock 60 ps after the edge.
+slow (WC) and fast (BC) corners of ASAP7. The layout SDC gives every port
+delay against the unit's own clock. Once the clock tree is built, the delays
+are tied with `-reference_pin` to the clock pin of the register nearest the
+middle of the tree at both corners, because on one balanced chip tree the
+neighbouring unit's register is clocked about as late as this unit's. Each
+corner therefore times its ports against its own tree, in the flow's repairs
+and in the timing after routing. The port delays are 625 and 100 ps at
+inputs and 625 and 20 ps at outputs (maximum and minimum), and a skew of
+30 ps between units is added to the maximum delays and taken off the minimum
+ones.
 
-`make pnr` lays out the units that the top instantiates (`PNR_BLOCKS`), and
-`make pnr PNR_BLOCKS="$(PNR_INNER_BLOCKS)"` the units inside the analysis
-unit and the motion search, which were laid out alone as well. Only the two
-flops of the reset synchronizer are laid out in no block.
+`make pnr` lays out the units that the top instantiates (`PNR_BLOCKS`), with
+the window cache as its control and its ring unit, and `make pnr
+PNR_BLOCKS="$(PNR_INNER_BLOCKS)"` the units inside the analysis unit and the
+motion search, which were laid out alone as well. Only the two flops of the
+reset synchronizer are laid out in no block.
 
 | unit | cells | hold buffers | area | WC setup / hold slack | BC setup / hold slack | routed DRC violations | routed netlist equal to its RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| fme_regfile | 2,210 | 353 | 257 um2 | 1,397.5 / 75.5 ps | 1,942.6 / 37.7 ps | 0 | proved |
-| fme_axi_manager | 10,206 | 3,115 | 1,091 um2 | 2,017.4 / 73.7 ps | 2,234.6 / 22.7 ps | 0 | proved |
-| fme_record_writer | 17,868 | 5,459 | 2,072 um2 | 908.1 / 77.9 ps | 1,682.5 / 23.9 ps | 0 | proved |
-| fme_analysis, whole | 180,626 | 50,150 | 23,598 um2 | 510.2 / 87.4 ps | 1,875.8 / 23.8 ps | 0 | proved |
-| fme_mode_decision (classifier and decision unit) | 88,324 | 18,023 | 14,834 um2 | 1,117.4 / 94.5 ps | 1,899.3 / 30.0 ps | 0 | proved |
-| fme_job, 4 contexts, up to 1920x1080 | 129,425 | 38,004 | 17,476 um2 | 1,196.6 / 91.4 ps | 1,884.8 / 33.8 ps | 0 | proved |
-| fme_source_fetch | 148,773 | 45,475 | 30,637 um2 | 705.7 / 45.2 ps | 1,302.6 / 13.4 ps | 0 | proved |
-| fme_motion, whole, 4 engines, up to 3840 wide | 851,725 | 232,482 | 102,275 um2 | 633.7 / 79.3 ps | 1,559.0 / 27.9 ps | 0 | proved |
-| fme_window, whole, second attempt, not in `PNR_BLOCKS` | 469,846 | 100,884 | 894,136 um2 | -593.2 / -23.2 ps | 1,033.7 / -80.3 ps | 0 | proved, run by hand |
+| fme_regfile | 2,036 | 182 | 241 um2 | 1,400.7 / 50.3 ps | 1,939.6 / 37.4 ps | 0 | proved |
+| fme_axi_manager | 9,088 | 1,995 | 1,020 um2 | 2,005.8 / 67.1 ps | 2,226.4 / 37.9 ps | 0 | proved |
+| fme_record_writer | 16,317 | 3,948 | 1,967 um2 | 906.4 / 67.6 ps | 1,685.6 / 37.2 ps | 0 | proved |
+| fme_analysis, whole | 163,887 | 33,385 | 21,890 um2 | 506.6 / 71.8 ps | 1,867.9 / 30.4 ps | 0 | proved |
+| fme_mode_decision (classifier and decision unit) | 81,872 | 12,675 | 14,308 um2 | 1,072.6 / 57.4 ps | 1,865.8 / 29.6 ps | 0 | proved |
+| fme_job, 4 contexts, up to 1920x1080 | 114,730 | 22,388 | 16,073 um2 | 1,250.4 / 59.2 ps | 1,934.3 / 35.0 ps | 0 | proved |
+| fme_source_fetch | 133,646 | 31,185 | 28,858 um2 | 905.4 / 65.3 ps | 1,365.0 / 27.2 ps | 0 | proved |
+| fme_window_control, up to 3840x2160 | 162,748 | 36,177 | 21,873 um2 | 1,121.6 / 35.7 ps | 1,900.0 / 26.5 ps | 0 | proved |
+| fme_window_ring, one of 2, up to 3840 wide | 269,963 | 13,567 | 441,711 um2 | 1,535.1 / 44.9 ps | 1,967.5 / 5.7 ps | 0 | proved |
+| fme_motion, whole, 4 engines, up to 3840 wide | 777,158 | 154,577 | 95,929 um2 | 923.7 / 38.7 ps | 1,742.7 / 28.9 ps | 0 | proved |
 | fme_spatial | 15,784 | 3,173 | 1,922 um2 | 885.1 / 98.5 ps | 1,630.7 / 35.5 ps | 0 | proved |
 | fme_direction | 136,518 | 37,974 | 18,354 um2 | 522.9 / 73.3 ps | 1,390.3 / 27.7 ps | 0 | proved |
 | fme_motion_sad_engine, one of 4 | 53,236 | 10,569 | 6,169 um2 | 1,376.5 / 100.9 ps | 2,118.5 / 35.7 ps | 0 | proved |
-| fme_motion_coarse, 4 engines | 63,237 | 19,314 | 6,786 um2 | 673.1 / 26.9 ps | 1,848.3 / 0.7 ps | 0 | proved |
-| fme_motion_refine, 4 engines | 740,289 | 344,184 | 81,967 um2 | 527.8 / 90.7 ps | 1,631.0 / 21.3 ps | 0 | proved |
+| fme_motion_coarse, 4 engines | 53,861 | 9,713 | 5,905 um2 | 695.8 / 57.9 ps | 1,852.6 / 35.2 ps | 0 | proved |
+| fme_motion_refine, 4 engines | 502,031 | 109,307 | 59,611 um2 | 740.0 / 57.4 ps | 1,712.7 / 25.0 ps | 0 | proved |
 | fme_motion_partition | 129,230 | 39,483 | 15,937 um2 | 782.9 / 63.6 ps | 1,511.7 / 12.6 ps | 0 | proved |
 | fme_motion_mv_line, up to 3840 wide | 12,216 | 3,733 | 2,340 um2 | 2,082.2 / 45.6 ps | 2,219.2 / 18.2 ps | 0 | proved |
 
 Every net of these units is routed, and every proof ran with no unknown value
 taken as any value, with the RAM macros compared at their pins. Hold buffers
-are the cells of the flow's hold repairs in the final netlist. The clock
-trees measure, from the earliest to the latest register at WC, 68 to 77 ps
-in the register file, 83 to 100 ps in the AXI manager, 121 to 137 ps in the
-record writer, 201 to 291 ps in the analysis unit, 200 to 234 ps in the
-classifier and decision unit, 208 to 246 ps in the job unit, 299 to 348 ps in
-the source fetch, 421 to 499 ps in the motion search, 1,111 to 1,528 ps in the window cache,
-93 to 118 ps in the spatial analyzer, 196 to 280 ps in the direction
-analyzer, 166 to 189 ps in the SAD engine, 179 to 204 ps in the coarse
-search, 342 to 402 ps in the refinement, 177 to 257 ps in the partition unit
-and 86 to 138 ps in the vector line buffer. The rows of the register file,
-AXI manager, record writer, job unit, spatial and direction analyzers, SAD
-engine, coarse search, partition unit and vector line buffer come from the
-runs before the latest RTL changes, none of which touched those units or
-the cells their RAMs take.
+are the cells of the flow's hold repairs in the final netlist, and cells
+include the tap cells, which are 198,996 of the ring unit's on its 1 mm die.
+The clock trees measure, from the earliest to the latest register at WC, 66
+to 76 ps in the register file, 82 to 98 ps in the AXI manager, 120 to 138 ps
+in the record writer, 194 to 273 ps in the analysis unit, 188 to 228 ps in
+the classifier and decision unit, 77 to 296 ps in the job unit, 312 to
+349 ps in the source fetch, 216 to 293 ps in the window cache's control, 673
+to 798 ps in its ring unit, 455 to 526 ps in the motion search, 173 to 204 ps
+in the coarse search and 333 to 391 ps in the refinement. After routing the
+reference register sits up to 26 ps past the middle of the WC tree and within
+7 ps of it at BC.
 
-The analysis unit, the classifier and decision unit, the motion search and
-the refinement are past the 40,000-cell guide of the block limit and are
-laid out whole, because none has a parameter that shrinks it. The job unit
-is laid out at the small build's sizes (`PNR_PARAMS_fme_job`), because with 8
-contexts it is far past that limit. Its contexts are copies of one module
-beside a shared fetch, dispatch, slot table and completion queue, so the
-reduced unit holds every kind of logic of the full one. The SAD engine
-stands for its four copies.
+The units of `PNR_BLOCKS`, the coarse search and the refinement were laid out
+under this SDC. The window units, the motion search, the coarse search, the
+job unit and the record writer were laid out on the released RTL. The other
+runs were made before the window cache was split, and the RTL of those units
+has not changed since, apart from the window's read latencies in the common
+package, which they do not use. The spatial and direction analyzers, SAD
+engine, partition unit and vector line buffer keep their runs under the earlier SDC, which timed every port against
+a virtual clock holding one latency for setup and one for hold. At BC that
+clock took the WC tree's latency for the hold checks of outputs, which
+padded outputs with 150 to 190 ps of hold buffers more than the chip needs.
+None of the later RTL changes touched those units. Against the earlier SDC,
+the hold buffers of the eight units that were laid out under both fell from
+393,061 to 260,335.
+
+The analysis unit, the classifier and decision unit, the window control and
+ring unit, the motion search and the refinement are past the 40,000-cell
+guide of the block limit and are laid out whole, because none has a
+parameter that shrinks it. The job unit is laid out at the small build's
+sizes (`PNR_PARAMS_fme_job`), because with 8 contexts it is far past that
+limit. Its contexts are copies of one module beside a shared fetch,
+dispatch, slot table and completion queue, so the reduced unit holds every
+kind of logic of the full one. The SAD engine stands for its four copies,
+and one ring unit for its two.
 
 Units that need settings of their own (`PNR_FLOW_<unit>` in the Makefile):
 the classifier and decision unit takes a core sized for 38% utilization, a
 5 um macro halo and pins on M6 and M7 as well as M4 and M5, because the
 router left spacing faults in the channel between its macros and the pin
-placer filled the M5 tracks of one edge. The coarse search, the refinement
-and the motion search place their pins on the same four layers, in cores
-sized for 22%, 40% and 40%. The refinement and the motion search take a
-second hold repair (`HOLD_BUFFER_PERCENT`), because the flow's own repair
-stopped at its buffer limit with hold still negative at BC. The source fetch
-takes a 6 by 3 um halo in a core sized for 30%.
+placer filled the M5 tracks of one edge. The coarse search, the refinement,
+the window control and the motion search place their pins on the same four
+layers, in cores sized for 22%, 40%, 40% and 40%. The ring unit and the
+window control take the 5 um halo in cores sized for 40%, because the ring
+unit's 120 fakeram7_2048x39 and 60 fakeram7_256x32 make up 97% of its area.
+The source fetch takes a 6 by 3 um halo in a core sized for 30%. The motion
+search keeps a second hold repair (`HOLD_BUFFER_PERCENT`), with which its
+released RTL was laid out. Under this SDC the refinement no longer needs it,
+because the flow's repair after global routing finishes what its repair
+after the clock tree leaves at its buffer limit, and a run of the motion
+search without it passed on the RTL before its last change (155,003 hold
+buffers against 156,715).
+
+The window cache is laid out as the two units that `fme_window` connects,
+its control (`fme_window_control`) and its ring unit (`fme_window_ring`),
+both at the large build's sizes. Every signal between them leaves a register
+on one side and enters one on the other, so each side is timed against the
+port budget alone, and both passed at their first attempt. Laid out whole
+before this split, with 366 macros on a 1.4 mm die and a clock tree of 1.1
+to 1.5 ns at WC, the window missed setup at WC by 593.2 ps on the read from
+the ring macros into the row register and on the co-located address
+counter, in its second of two attempts.
 
 The classifier could not be laid out alone: its 5,593 pins on 30,092 cells
 left router shorts in four attempts. In `fme_mode_decision`, the module that
-the top now instantiates for the classifier and the decision unit, the result
-bus between the two is internal. Two attempts with the register-file cells of
-that time left 372 and 300 router violations, and a third with the cell rows
-cut back to the macro halo left 394, all at the pins of the
-fakeregfile_128x64 macros. That cell's M4 supply rails start 24 nm past the
-ends of its pins, where wide metal needs 72 nm, and the source fetch, whose
-48 such macros had left over 4,000 violations, showed the same. The
-register-file wrapper no longer takes that cell, and the source fetch holds
-each buffer entry in a RAM of its own on fakeregfile_64x64, so both units
-passed at their next attempt.
-
-The window cache is left out of `PNR_BLOCKS`, because its layout misses
-timing. Laid out whole, with 366 macros on a 1.4 mm die and a clock tree
-of 1.1 to 1.5 ns at WC, its first attempt under this budget met hold but
-missed setup at WC by 347.5 ps on the walker's address paths and on input
-paths through logic from the motion search's requests. The request ports
-are now registered and each burst address is formed a cycle before it is
-raised, and those paths met at the second attempt. That attempt missed setup
-at WC by 593.2 ps on the full-resolution read from the ring macros into the
-row register, with about 1 ns of repeaters between the rings and the read
-pipeline, by 549.7 ps on the co-located address counter, whose bits are
-spread across the die, and by up to 136.8 ps at the co-located field
-outputs, because one flop drives about 2,600 of them. Hold missed by 23.2 ps
-at WC and 80.3 ps at BC, once the flow's first hold repair had reached its
-buffer limit and taken setup slack that the setup repair could not win
-back. Its routed netlist, with the macros compared at their pins, was proved
-equal to its RTL by the checks of `make pnr-block`, run by hand after the
-layout check had failed.
+the top instantiates for the classifier and the decision unit, the result
+bus between the two is internal. Attempts with fakeregfile_128x64 left
+router violations at that cell's pins, whose M4 supply rails start 24 nm
+past the pin ends where wide metal needs 72 nm, and the source fetch showed
+the same. The register-file wrapper no longer takes that cell, and the
+source fetch holds each buffer entry in a RAM of its own on
+fakeregfile_64x64.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
 of the present RTL (1,040,465 cells and its 484 RAM macros) in the event
@@ -273,17 +284,11 @@ for this release by the make target named beside each, on the released RTL
 or as the paragraphs under the tables state. Outside CI, `make -C dv perf`,
 `make -C dv timing`, `make synth` and `make gate` passed on the released RTL.
 `make pnr` passed, block by block (`make pnr-block`), on every unit of
-`PNR_BLOCKS` and `PNR_INNER_BLOCKS`. The register file, AXI manager, record
-writer, job unit, spatial and direction analyzers, SAD engine, coarse
-search, partition unit and vector line buffer keep the passing runs made
-before the latest RTL changes, none of which reached them. The window cache
-misses layout, so the release criterion of a passing layout of every block
-is not met for it.
-`.ci/run` ran on a clean clone with an empty HOME in 2,039 s, past the half
-hour it aims at, and every step passed but the formal proofs of the job
-unit, which still named the removed fakeregfile_128x64 model. They pass
-since that fix, which was run alone and not in a further `.ci/run`. The
-known issues below stand for this release.
+`PNR_BLOCKS`, the window cache as its control and its ring unit among them,
+on the released RTL and under the per-corner port timing, and on every unit
+of `PNR_INNER_BLOCKS`, five of them under the earlier SDC (see Measured
+results). `.ci/run` passed on a clean clone with an empty HOME in 1,828 s,
+with release runs beside it. The known issues below stand for this release.
 
 ## Known issues
 
@@ -292,49 +297,56 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
 - Each unit is laid out alone, with its ports timed against a budget. The
   units are not laid out together, so the full design has no layout, no
   chip-level clock tree and no routed-netlist equivalence proof as a whole.
-  The window cache misses layout after two attempts under the present
-  budget (see Measured results): setup at WC by 593.2 ps on the ring read
-  into the row register and the co-located address counter, and hold by
-  23.2 ps at WC and 80.3 ps at BC. Its first attempt missed setup by
-  347.5 ps with hold met. The next attempt would register the co-located
-  field outputs, rotate each reference's rows beside its own ring, load the
-  picture and co-located addresses into registers of their own ahead of the
-  counters, and take the second hold repair. None of these was laid out, so
-  the release has no passing layout of the window cache.
-- The window cache's landing queue learns of each read burst one cycle after
-  its transfer to the AXI manager. This holds because the manager's request
-  skid buffer and registered read data never return a beat in the cycle
-  right after a transfer, but no assertion checks it. `job_slot_cfg` and
-  `job_slot_state` still enter the window's logic straight from its ports.
-- Hold buffers make up a large share of the laid-out cells: 344,184 of the
-  refinement's 740,289 and 232,482 of the motion search's 851,725, where the
-  flow's own repair stopped at its buffer limit and a second repair finished
-  the job. One constraint mode of the flow holds one port clock latency for
-  setup and one for hold, so the port clock takes its late latency from the
-  WC tree and its early latency from the BC tree. An output's hold check at
-  BC then captures on the WC latency, and outputs are padded by about 150 to
-  190 ps more than the chip needs (65,692 of the refinement's hold buffers
-  sat at outputs in an earlier run). The check of each corner after routing
-  uses that corner's own tree, so the slacks are exact. A constraint mode a
-  corner would remove the padding, and was not tried.
-- Synthesis timing is an estimate before layout, with margins of 20 ps
-  (large, in the coarse search's pick of the best lane key) and 87 ps (small,
-  in the direction analyzer's node histograms). The estimate moves by tens
-  of picoseconds with changes elsewhere in the design, and its worst path
-  moves between units: before the latest changes it lay in the job unit and
-  the coarse search, at 32 ps and 54 ps. The
-  worst path of each unit is also timed on the synthesized netlist once the
-  buffer trees that synthesis leaves to layout are built, but without wires
-  or a clock tree, so its margins (540 ps and 554 ps) are far wider than the
-  estimate's. Every unit that passes `make pnr` meets setup at WC with at
-  least 510 ps to spare.
-  `make synth` fails on a negative slack in either. The netlist as written,
-  whose heavy nets have no buffers, misses by up to 16 ns and is not what
-  layout times.
-- The motion unit testbench's `random_range_3` case (88x104, range 108x60,
-  two references) has one CTU of 2,407 engine cycles at the large build, one
-  over the full-range budget of 2,406, which the testbench holds as a mean
-  over the `full_range` case only.
+  The window cache is laid out as its control and its ring unit, so the paths
+  between them, each from a register to a register, are timed only against
+  the port budget. The ring unit meets hold at BC by 5.7 ps, the thinnest
+  margin of any unit. The register that the port delays follow is chosen
+  right after the clock tree is built, and after routing it sits up to 26 ps
+  past the middle of the WC tree (analysis unit and motion search).
+- Hold buffers are about a fifth of the largest units' cells (154,577 of the
+  motion search's 777,158 and 109,307 of the refinement's 502,031). Most sit
+  at registers that load straight from input ports, such as the refinement's
+  patch and source banks, because hold is repaired at BC with a 40 ps margin
+  against a register in the middle of the tree. The spatial and direction
+  analyzers, SAD engine, partition unit and vector line buffer were not laid
+  out again under the per-corner port timing, so their rows still carry the
+  earlier SDC's output padding.
+- The window checker and the AXI manager checker assert that no burst's
+  first beat arrives in the cycle after the burst's request transfer, which
+  the window's landing queue relies on. Beats of older bursts do arrive in
+  that cycle, so a check of no beat at all would be wrong. The window
+  registers the slot-table fields it uses, except the head CTU's
+  `ctu_limit`, which is read from the port so that the head leaves a picture
+  cut short by an error or abort in the same cycle. The co-located reader
+  takes the registered limit and can read one field burst past an aborted
+  picture's limit, which it drops. That a fill released by
+  `me_win_ctu_done` reaches its macro only after the passed CTU's last read
+  rests on reasoning (the first burst is raised two cycles after the done and
+  nothing is written before memory answers), not on an assertion.
+- The design review of the window cache split proposed a top-level case of
+  3840x2160 and 1920x1080 contexts alternating and a unit check of the landed
+  position during a continuous step-0 stream. Neither was added. The step-0
+  clip is covered by `window_step0_narrow` and `window_step0_wide`, and the
+  landed position per item by `wide_sustained`.
+- Synthesis timing is an estimate before layout, with margins of 68 ps
+  (large, in the coarse search's pick of the best lane key) and 29 ps (small,
+  in the partition unit's tracker). The estimate moves by tens of
+  picoseconds with changes elsewhere in the design, and its worst path moves
+  between units: before the window cache was split it lay in the coarse
+  search and the direction analyzer, at 20 ps and 87 ps. The worst path of
+  each unit is also timed on the synthesized netlist once the buffer trees
+  that synthesis leaves to layout are built, but without wires or a clock
+  tree, so its margins (600 ps and 541 ps) are far wider than the estimate's.
+  Every unit that passes `make pnr` meets setup at WC with at least 506 ps to
+  spare. `make synth` fails on a negative slack in either. The netlist as
+  written, whose heavy nets have no buffers, misses by up to 25 ns and is not
+  what layout times.
+- The motion search meets its full-range engine budget at the large build
+  with no margin (2,406 cycles per CTU against 2,406, `make -C dv/unit/motion
+  test`), now that the window's decimated reads take 8 cycles and the first
+  coarse search of a CTU starts beside the neighbour snapshot. The testbench
+  holds the budget as a mean over the `full_range` case, whose every CTU
+  takes exactly 2,406 cycles.
 - The macros' Liberty files exist at the typical corner only, so the macros
   are timed there while the cells use the slow corner. Every fakeram7 and
   fakeregfile cell gives the same 218 ps read access and 50 ps setup whatever
@@ -451,13 +463,13 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
-- `.ci/run` took 2,039 s, past the half hour it aims at, with the timing
-  run of one layout beside it for part of the time. The steps run one after
-  another: `make test` took 653 s, `make coverage` 966 s (it now runs every
-  case of `make test` at both builds) and `make mutants` 389 s, while the
-  proofs, three at a time beside them, took about six minutes. The machine
-  was about half used over the run, so running the mutants beside `make
-  test` would likely bring it under the half hour, and was not tried.
+- `.ci/run` took 1,828 s on a clean clone with an empty HOME, a little past
+  the half hour it aims at, with `make -C dv perf`, `make synth`, `make gate`
+  and two layouts beside it for part of the time (load 10 to 20 on 8 cores).
+  `make test`, `make coverage`, `make mutants` and `make formal` ran side by
+  side and took 1,286 s, 1,798 s, 1,279 s and 320 s. Coverage is the long
+  pole, because its analysis build alone takes 735 s. It then had half the
+  cores, and now takes all of them, which was not run.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
 - The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
