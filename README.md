@@ -130,8 +130,8 @@ otherwise.
 | worst setup slack at the slow corner, layout estimated | +68.4 ps | +29.0 ps | at least 0 at 3,125 ps | `make synth` |
 | worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +600.0 ps (analysis unit) | +541.2 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.3% of lines, 98.8% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, in `.ci/run` beside the other steps, with release runs beside it | 1,286 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME, with release runs beside it | 1,828 s | | at most 30 minutes | `.ci/run` |
+| `make test` time on 8 cores, in `.ci/run` beside the other steps | 968 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME, nothing beside it | 989 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run on the released RTL, after the window cache was split
@@ -287,8 +287,8 @@ or as the paragraphs under the tables state. Outside CI, `make -C dv perf`,
 `PNR_BLOCKS`, the window cache as its control and its ring unit among them,
 on the released RTL and under the per-corner port timing, and on every unit
 of `PNR_INNER_BLOCKS`, five of them under the earlier SDC (see Measured
-results). `.ci/run` passed on a clean clone with an empty HOME in 1,828 s,
-with release runs beside it. The known issues below stand for this release.
+results). `.ci/run` passed on a clean clone with an empty HOME in 989 s,
+with nothing beside it. The known issues below stand for this release.
 
 ## Known issues
 
@@ -463,13 +463,13 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
-- `.ci/run` took 1,828 s on a clean clone with an empty HOME, a little past
-  the half hour it aims at, with `make -C dv perf`, `make synth`, `make gate`
-  and two layouts beside it for part of the time (load 10 to 20 on 8 cores).
-  `make test`, `make coverage`, `make mutants` and `make formal` ran side by
-  side and took 1,286 s, 1,798 s, 1,279 s and 320 s. Coverage is the long
-  pole, because its analysis build alone takes 735 s. It then had half the
-  cores, and now takes all of them, which was not run.
+- `.ci/run` took 989 s on a clean clone with an empty HOME and nothing
+  beside it, and 1,828 s in an earlier run with `make -C dv perf`, `make
+  synth`, `make gate` and two layouts beside it, when coverage had half the
+  cores. `make test`, `make coverage`, `make mutants` and `make formal` run
+  side by side (968 s, 964 s, 955 s and 206 s), so a machine with fewer cores
+  or other load can take it past the half hour. Coverage's analysis build
+  alone takes 735 s under load.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
 - The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
