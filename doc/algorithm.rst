@@ -130,7 +130,8 @@ mode ``m``. For each node, with ties always going to the lower mode number:
 
 The intra shortlist of a node is four mode numbers:
 
-* flat or homogeneous node: planar 0, DC 1, horizontal 10, vertical 26;
+* node of spatial class flat or homogeneous: planar 0, DC 1, horizontal 10,
+  vertical 26;
 * textured node with ``H_n[b1] = 0``: 0, 1, 10, 26;
 * textured node with ``2 R >= T`` (directional): ``b1``, ``prev(b1)``,
   ``next(b1)``, 0;

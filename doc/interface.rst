@@ -62,8 +62,9 @@ irq                 out  1      level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
 Both AXI ports follow AXI4 and AXI4-Lite. Every burst of the manager has
 ``size`` 5 (32 bytes), ``burst`` INCR, at most 16 beats, and starts on a
 512-byte boundary or inside a 512-byte block it does not leave, so no burst
-crosses 4 KB. Write strobes are all ones. The manager holds ``rready`` and
-``bready`` high outside reset, because every client reserves room for its data
+crosses 4 KB. Write strobes are all ones. ``rready`` and ``bready`` rise in
+the fourth cycle after ``rst_n`` rises, one cycle after the other ready
+outputs, and stay high, because every client reserves room for its data
 before it issues a read. At most 16 read bursts are outstanding. Read IDs name
 the client (0 descriptors, 1 source, 2 full-resolution window, 3 decimated
 window and co-located field). Write IDs name the picture slot, so the writes
@@ -72,8 +73,9 @@ of one picture return their responses in order. W beats follow AW order.
 The notify stream is valid/ready. A beat is sent only after the write response
 of the CTU's record, which is the last write of that CTU, so the motion field,
 decimated tile and record are all in memory. Only a CTU that is done
-(section Errors and abort) gets a beat. A stalled notify port holds the
-record writer and, behind it, the pipeline. Nothing is dropped.
+(section Errors and abort) gets a beat. At most eight CTUs wait for their
+notify beats, then a stalled notify port holds the record writer and, behind
+it, the pipeline. Nothing is dropped.
 
 Reset
 -----
@@ -137,7 +139,8 @@ offset   name             access  fields
 0x014    STATUS           RO      [0] busy (a picture slot is in use),
                                   [1] completion queue not empty
 0x018    IRQ_STATUS       RO/W1C  [0] completion queue not empty (RO),
-                                  [1] error completion posted,
+                                  [1] completion with a status other
+                                  than OK posted,
                                   [2] abort done, [3] commit rejected
 0x01C    IRQ_ENABLE       RW      [3:0] enables for IRQ_STATUS
 0x020    CPL_COUNT        RO      [5:0] entries in the completion queue
@@ -219,16 +222,18 @@ context is checked or picked for dispatch and one for each table write to a
 row it has not reached. The copy runs from the cycle after the accepted
 commit to the cycle in which it writes its last row, and bit 11 of CTX_STATUS
 is set in exactly those cycles. Reads and writes of the edit bank go ahead
-while it runs. A table write to a row the copy has not reached saves the
-committed row first, and a context with such a save pending is not checked
-or picked for dispatch in that cycle, so no register write waits. A COMMIT
-that the job unit applies in a cycle in which its context's copy runs is
-rejected, so the register port never waits for a copy. A second commit before binding replaces the
-staged configuration with a new epoch. A rejected commit changes nothing and
-sets bit 2 of CTX_STATUS and bit 3 of IRQ_STATUS. A commit is valid when its
-context's copy is not running, width and height are multiples of 8 between
-64 and the build's maximum, ``range_x`` is a multiple of 4 up to 128,
-``range_y`` a multiple of 4 up to 64, and ``refs`` at most 2.
+while it runs, and a read returns the committed row, or the value of a later
+write to it, whether or not the copy has reached the row. A table write to a
+row the copy has not reached saves the committed row first, and a context
+with such a save pending is not checked or picked for dispatch in that cycle,
+so no register write waits. A COMMIT that the job unit applies in a cycle in
+which its context's copy runs is rejected, so the register port never waits
+for a copy. A second commit before binding replaces the staged configuration
+with a new epoch. A rejected commit changes nothing and sets bit 2 of
+CTX_STATUS and bit 3 of IRQ_STATUS. A commit is valid when its context's copy
+is not running, width and height are multiples of 8 between 64 and the
+build's maximum, ``range_x`` is a multiple of 4 up to 128, ``range_y`` a
+multiple of 4 up to 64, and ``refs`` at most 2.
 
 ``fme_submit`` reads SUBMIT_EPOCH, which gives in one read the epoch the
 descriptor must carry, and writes it into the descriptor.
@@ -263,8 +268,8 @@ contexts none. Both figures compare two runs of one case with a fixed memory
 latency and with every ready signal of the environment held high. In the
 reference run software writes the same configuration registers and writes an
 unmapped context offset where the other run commits, so the two runs differ
-only by the retune. A CTU starts in the cycle of the first read burst of its
-source tile (read ID 1).
+only by the retune. For these figures only, a CTU starts in the cycle of the
+first read burst of its source tile (read ID 1).
 
 =============  ===========================================================  =====
 figure         definition                                                   limit
@@ -302,10 +307,14 @@ word  name       fields
 ====  =========  ===============================================================
 
 A descriptor is malformed when its context field differs from its ring's
-context, when its QP exceeds 51, or when any address it uses has bits 8:0 or
-63:40 set. Addresses of references and fields that are not supplied are not
-checked. A malformed descriptor is retired with status DESC_ERROR, a read
-error on the descriptor with DESC_READ, and neither runs.
+context, when its QP exceeds 51, or when ``src``, ``out``, either plane of a
+supplied reference or a supplied co-located field has bits 8:0 or 63:40 set,
+whether or not the picture searches that reference or uses that field.
+Addresses of references and fields that are not supplied are not checked. A
+malformed descriptor is retired with status DESC_ERROR, a read error on the
+descriptor with DESC_READ, and neither runs. Descriptors are read and
+checked, and malformed or unreadable ones retired, whatever CTRL.enable. Only
+dispatch and its epoch check wait for it.
 
 Reference ``r`` is searched when it is supplied, ``r < refs``, and the picture
 is not the first of its geometry. The co-located field is used when it is
@@ -315,8 +324,8 @@ with an error, an abort or short of its CTU count (it may still be in
 flight). The previous picture is the last one dispatched, so descriptors
 retired without running do not count. A picture that searched no reference
 writes a motion field of zero vectors, which holds no motion, so the next
-picture does not use it. Luma samples
-are read as their low 10 bits. A picture that uses the field of a
+picture does not use it. Luma samples and samples of decimated planes are
+read as their low 10 bits. A picture that uses the field of a
 predecessor that later fails ends with DEPENDENCY. A picture whose searched
 decimated reference is the predecessor's own output ends with DEPENDENCY when
 that predecessor fails, before or after the picture is dispatched. So does a
@@ -415,10 +424,12 @@ Dispatch and ordering
 
 The block keeps four picture slots. The scheduler picks the next picture
 round-robin among contexts with a descriptor ready, a free slot and a
-reserved completion entry. A context has at most two pictures in flight, and
-its next picture is dispatched once the previous one has started its last
-CTU in the source fetch. Every unit handles CTUs in dispatch order, so each
-context's records leave in submission order.
+reserved completion entry. A CTU starts when the source fetch takes it into
+one of its three buffer entries, before the first read burst of its source
+tile, so up to three started CTUs may not have begun their reads. A context
+has at most two pictures in flight, and its next picture is dispatched once
+the previous one has started its last CTU. Every unit handles CTUs in
+dispatch order, so each context's records leave in submission order.
 
 A picture's decimated-reference and co-located reads of CTU ``k`` wait until
 the previous picture of the same context has its write of CTU ``k``
@@ -440,15 +451,16 @@ The sustained rate must be at most 2,500 cycles per CTU at the large build and
 10,000 at the small build. This holds for one context on a picture of the
 build's full width and for every context of the build running at once, with
 two references, ranges of 128 and 64, a read latency and a write-response
-latency of 200 cycles, and random backpressure on every AXI channel and on
-``notify_ready``.
+latency of 200 cycles, and random backpressure: AR and AW ready in 70% of
+cycles, W ready in 75%, gaps in R and B in 20% of cycles, and ``notify_ready``
+high in 70%.
 
 Errors and abort
 ^^^^^^^^^^^^^^^^
 
 A read or write error response marks its picture. The picture starts no
-further CTUs, finishes those already started, and posts READ_ERROR or
-WRITE_ERROR.
+further CTUs (section Dispatch and ordering), finishes those already started,
+and posts READ_ERROR or WRITE_ERROR.
 
 After a read error the completion carries the CTUs done, which equals the
 records in memory. The data beats of a failed read are used as they arrive,
@@ -456,10 +468,10 @@ so the records of the CTU whose read failed, and of every later CTU of that
 picture, are written but undefined. Records of earlier CTUs are exact.
 The CTU whose source read failed had started, so it finishes and is counted
 with every CTU that started before the error reached the picture. A source
-read error at CTU ``r`` therefore leaves from ``r + 1`` CTUs done up to the
-CTU count. Every CTU is done, and the status is still READ_ERROR, when the
-last CTU had started before the error arrived, which an error on the last or
-the second-to-last CTU can do.
+read error at CTU ``r`` therefore leaves from ``r + 1`` to ``r + 3`` CTUs
+done, at most the CTU count. Every CTU is done, and the status is still
+READ_ERROR, when the last CTU had started before the error arrived, which an
+error on any of the last three CTUs can do.
 
 A CTU is done when every write of it (motion field entry, decimated tile and
 record) has an OKAY response. The write responses of one picture return in
@@ -517,7 +529,9 @@ Completion entry
 Every descriptor produces exactly one completion entry, in the order the
 descriptors of that context were read. The entry carries context, POC,
 status, CTUs done and the cycles from the write of the picture slot at
-dispatch to posting (0 for a descriptor that never ran).
+dispatch to posting (0 for a descriptor that never ran). The POC of a
+DESC_READ entry is undefined, so software finds that entry by its place in
+ring order.
 
 ======  ============  ====================================================
 code    status        meaning
@@ -536,16 +550,19 @@ Requests that meet
 ------------------
 
 A write to a global register takes effect in the cycle after the later of its
-AW and W handshakes, and a write to a context register at the earliest one
-cycle after that, when the job unit applies it. A CTU retires
-in the cycle in which the record writer reports to the job unit that its last
-write is acknowledged, a few cycles after the write response of its last
-record burst. Dispatch checks happen in the select cycle of the dispatch
-pipeline (Microarchitecture, section Dispatch). The job unit passes a retired
-CTU and a posted error completion to the register file one cycle later, so
-CNT_CTUS and bit 1 of IRQ_STATUS take the event in the cycle after the CTU
-retires or the completion enters the queue. In the table below, that later
-cycle is the cycle of the event at the register file.
+AW and W handshakes: the register is written at the edge that ends that cycle,
+so ``irq`` sampled at the second edge after the handshake, and a read whose AR
+handshake is at the first edge after it or later, see the new value. A write
+to a context register takes effect at the earliest one cycle after that cycle,
+when the job unit applies it. A CTU retires in the cycle in which the record
+writer reports to the job unit that its last write is acknowledged, a few
+cycles after the write response of its last record burst. Dispatch checks
+happen in the select cycle of the dispatch pipeline (Microarchitecture,
+section Dispatch). The job unit passes a retired CTU and a posted completion
+that is not OK to the register file one cycle later, so CNT_CTUS and bit 1 of
+IRQ_STATUS take the event in the cycle after the CTU retires or the completion
+enters the queue. In the table below, that later cycle is the cycle of the
+event at the register file.
 
 ====================================================  =========================
 case                                                  outcome
@@ -562,8 +579,9 @@ commit in the cycle of a binding                      the commit compares its
 table or field write during the post-commit copy      the write goes ahead and
                                                       the copy keeps the
                                                       committed row
-table read during the post-commit copy                returns the edit row
-                                                      without waiting
+table read during the post-commit copy                returns the committed
+                                                      row or a later write to
+                                                      it, without waiting
 COMMIT during the post-commit copy                    rejected, the port
                                                       takes the next access
                                                       at once
@@ -580,7 +598,7 @@ notify stall while write responses arrive             responses are counted,
 register read and write in the same cycle             both proceed, the read
                                                       returns the old value
 W1C write and a new event on the same bit             the bit stays set
-W1C of IRQ_STATUS bit 1 as an error is posted         the bit and ``irq`` are
+W1C of IRQ_STATUS bit 1 as a completion sets it       the bit and ``irq`` are
                                                       low for one cycle, then
                                                       set by the event
 CNT_CLEAR in the cycle of a counter event             the clear wins and the

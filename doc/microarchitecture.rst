@@ -402,8 +402,10 @@ register. ARID is
 the client number, and R beats are routed by RID with ``err`` taken from
 ``rresp[1]``. BID is returned to the record writer unchanged.
 
-``rready`` and ``bready`` are held high from the first cycle after reset,
-because every client reserved room for its beats before it asked. Nothing in
+``rready`` and ``bready`` come from a flop set once the synchronized reset is
+released, so they rise in the fourth cycle after ``rst_n`` rises, one cycle
+after the block's other ready outputs, and stay high, because every client
+reserved room for its beats before it asked. Nothing in
 the manager stalls on a client. Address and data channels stall only on the
 memory's AWREADY, WREADY and ARREADY. The write path keeps no count of open
 writes, so the write-response latency never holds it. With a latency of 200

@@ -40,6 +40,7 @@
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define FME_IRQ_CPL_PENDING       0x00000001u
+/* completion with a status other than OK posted */
 #define FME_IRQ_CPL_ERROR         0x00000002u
 #define FME_IRQ_ABORT_DONE        0x00000004u
 #define FME_IRQ_COMMIT_REJECT     0x00000008u

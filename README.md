@@ -105,8 +105,10 @@ fails on its cycle watchdog.
 ## Measured results
 
 Every figure is at 200-cycle read and write-response latency with random
-backpressure on every channel and a stalling notify port, unless the row says
-otherwise.
+backpressure (AR and AW ready in 70% of cycles, W ready in 75%, gaps in R and
+B in 20% of cycles, `notify_ready` high in 70%), unless the row says
+otherwise. The `make -C dv timing` rows use a fixed 40-cycle latency with
+every ready held high.
 
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
@@ -375,9 +377,10 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   and the share fell to 92.9%. The field of a picture that searched nothing
   is therefore not used (Design review, row 24), which brings the share back
   to the same 1,346 blocks.
-- The 64-sample-wide picture takes 2,763 cycles per CTU at the large build,
-  because the refinement waits for window regions at every row start. The
-  figure is stated, not held to the full-width target.
+- The 64-sample-wide picture takes more than 2,500 cycles per CTU at the
+  large build (Measured results), because the refinement waits for window
+  regions at every row start. The figure is stated, not held to the
+  full-width target.
 - Random cases draw a write error rarely (9 of the 120 cases of seeds 1 to 60
   at the two builds, none of seeds 1 to 4), so `make test` adds seed 22 at the large
   build and 26 at the small build, which draw one. `write_error_read_error`,
