@@ -577,8 +577,21 @@ before. The co-located reader's ``ctu_limit`` is registered, and at most one
 extra field burst past the limit is then read and dropped as stale.
 
 Slots from ``job_win_pic`` enter a 4-entry queue with 4-bit sequence
-numbers, which let every walker tell whether a picture is ahead of or behind
-the head. The beat and the ready it met are registered at the port, and the
+numbers. Numbers are ordered only inside the queue, where they lie less than
+half their range apart. A picture behind the head is known by a flag, not by
+its number, because any number of pictures can pass the head while a fill
+burst waits or after the last picture walked to its end (pictures cut to no
+CTU, such as those that end with DEPENDENCY at dispatch, enter the queue and
+leave it at once). Each walker and the co-located reader set a flag in the
+cycle the head leaves their picture, and one that moves on from such a
+picture goes straight to the head's picture. Every kept position (a walker's
+done position, its tags and landed position, the previous user of a ring, a
+co-located entry) is cleared or marked left in the cycle the head leaves its
+picture, and one written for a picture already left, such as the tag of a
+burst taken after the head left, is cleared or marked as it is written. A
+number without such a flag therefore always names a queued picture, at or
+after the head, and the window checkers assert this. The beat
+and the ready it met are registered at the port, and the
 slot enters the queue in the next cycle. ``job_win_pic_ready`` and
 ``win_job_slot_reading`` count the slot while it waits there. The head CTU
 follows the motion search. It moves on ``me_win_ctu_done`` in raster order
@@ -596,9 +609,11 @@ reference the picture does not search is reported ready.
 ``win_me_coarse_ready[r]`` and ``win_me_fine_ready[r]`` compare the ring's
 landed position with the last fill item the head CTU needs: the same CTU row
 as the head and a column up to two (decimated) or three (full resolution)
-columns to the right, clipped to the picture. ``win_me_colmv_ready`` is set
-when the head entry of the co-located reader holds this CTU or the picture
-uses no field.
+columns to the right, clipped to the picture. A cleared landed position
+covers nothing, so a bit rises only once an item of the head's picture, or of
+a later queued one, has landed. ``win_me_colmv_ready`` is set when the head
+entry of the co-located reader holds this CTU and is not marked left, or the
+picture uses no field.
 
 Fill order
 ^^^^^^^^^^
@@ -626,7 +641,10 @@ the ring, with the reach clipped to the last column of that picture, which
 the walker registers when it finishes the picture. An item of a column that
 the previous picture does not have opens at once, because the previous
 picture reads nothing there but samples it replaces by its edge. A picture
-whose head has already moved past it is abandoned. A
+whose head has already moved past it is abandoned, and the walker goes on
+with the head's picture. Step 0's gate also opens in the cycle after the
+head leaves the previous user, when the walker clears that user's active
+flag. A
 decimated item whose source is the predecessor's own output also waits until
 the predecessor has acknowledged that CTU or has ended.
 
@@ -726,7 +744,9 @@ Co-located field
 ^^^^^^^^^^^^^^^^
 
 Co-located beats are saturated to 10 bits per component as they land in one
-of the reader's two entries. ``win_me_colmv`` leaves the window from
+of the reader's two entries. Once its beats are in, the head entry is
+dropped as stale if it is marked left or holds an earlier CTU of the head's
+picture. ``win_me_colmv`` leaves the window from
 registers, which load the entry that the next cycle's ready bit describes:
 the head entry, or the next one in the cycle of ``me_win_ctu_done``. The entry
 select is kept in one register copy per group of 16 outputs, so no select

@@ -35,8 +35,19 @@ module fme_window_checker
     input logic                                            head_loaded_q,
     input logic                                            head_at_limit,
     input logic                                            head_colmv_use_q,
+    input logic          [ REF_COUNT-1:0]                  head_ref_use_q,
     input seq_t                                            head_seq_q,
     input seq_t                                            tail_seq_q,
+    // landed positions are watched for their picture only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fill_pos_t     [ REF_COUNT-1:0]                  full_landed,
+    input fill_pos_t     [ REF_COUNT-1:0]                  dec_landed,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                            colmv_left_q,
+    input seq_t                                            colmv_seq_q,
+    input logic          [           1:0]                  colmv_entry_valid_q,
+    input logic          [           1:0]                  colmv_entry_left_q,
+    input seq_t          [           1:0]                  colmv_entry_seq_q,
     input logic                                            full_req_valid_q,
     input logic                                            full_req_ready_q,
     input logic                                            dec_req_valid_q,
@@ -61,6 +72,12 @@ module fme_window_checker
     input fill_burst_t   [ARB_ENTRIES-1:0]                 dec_held_burst
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // a picture in the queue, at or after the head
+  // The head and tail are arguments, so that a property samples them with the position.
+  function automatic logic queued(seq_t seq, seq_t head, seq_t tail);
+    return seq_t'(seq - head) < seq_t'(tail - head);
+  endfunction
 
   // bursts of this unit, the most that the buffer credits allow on each client
   localparam int FULL_BURSTS_MAX = REF_COUNT * FULL_BUFFER_BEATS / BURST_BEATS_MAX;
@@ -301,6 +318,39 @@ module fme_window_checker
   assert property (me_win_dec_req_valid |-> win_me_coarse_ready[me_win_dec_req.ref_sel])
   else $error("window: decimated read before the window is resident");
 
+  // A ready bit of a searched reference rises only on a landed position of a queued picture,
+  // at or after the head, never on one of a picture the head has left, whatever the distance.
+  for (genvar ref_index = 0; ref_index < REF_COUNT; ref_index++) begin : g_landed
+    window_coarse_landed_a :
+    assert property (win_me_coarse_ready[ref_index] |-> $past(
+        !head_ref_use_q[ref_index] || (dec_landed[ref_index].valid &&
+                                       queued(dec_landed[ref_index].seq, head_seq_q, tail_seq_q))
+    ))
+    else $error("window: coarse ready %0d on the landed position of a picture left", ref_index);
+
+    window_fine_landed_a :
+    assert property (win_me_fine_ready[ref_index] |-> $past(
+        !head_ref_use_q[ref_index] || (full_landed[ref_index].valid &&
+                                       queued(full_landed[ref_index].seq, head_seq_q, tail_seq_q))
+    ))
+    else $error("window: fine ready %0d on the landed position of a picture left", ref_index);
+  end
+
+  // The co-located reader's picture, unless the head has left it, and each of its entries
+  // not left, are queued pictures, so an entry's number is matched only within the queue.
+  window_colmv_seq_queued_a :
+  assert property (!colmv_left_q |->
+                   seq_t'(colmv_seq_q - head_seq_q) <= seq_t'(tail_seq_q - head_seq_q))
+  else $error("window: co-located reader on picture %0d, not left and not queued", colmv_seq_q);
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_colmv_entry
+    window_colmv_entry_queued_a :
+    assert property (colmv_entry_valid_q[entry] && !colmv_entry_left_q[entry] |->
+                     queued(colmv_entry_seq_q[entry], head_seq_q, tail_seq_q))
+    else $error("window: co-located entry %0d of picture %0d, not left and not queued", entry,
+                colmv_entry_seq_q[entry]);
+  end
+
   // landed data stays landed, so a ready bit holds until the CTU is done
   window_coarse_held_a :
   assert property ((|win_me_coarse_ready) && !me_win_ctu_done && !head_at_limit |=>
@@ -380,8 +430,16 @@ bind fme_window_control fme_window_checker u_fme_window_checker (
     .head_loaded_q(head_loaded_q),
     .head_at_limit(head_at_limit),
     .head_colmv_use_q(head_colmv_use_q),
+    .head_ref_use_q(head_ref_use_q),
     .head_seq_q(head_seq_q),
     .tail_seq_q(tail_seq_q),
+    .full_landed(full_landed),
+    .dec_landed(dec_landed),
+    .colmv_left_q(u_colmv.colmv_left_q),
+    .colmv_seq_q(u_colmv.colmv_seq_q),
+    .colmv_entry_valid_q(u_colmv.entry_valid_q),
+    .colmv_entry_left_q(u_colmv.entry_left_q),
+    .colmv_entry_seq_q({u_colmv.entry_tag_q[1].seq, u_colmv.entry_tag_q[0].seq}),
     .full_req_valid_q(full_req_valid_q),
     .full_req_ready_q(full_req_ready_q),
     .dec_req_valid_q(dec_req_valid_q),

@@ -11,6 +11,8 @@ module fme_window_colmv
     input  seq_t                                           head_seq,
     input  logic        [CTU_COUNT_W-1:0]                  head_idx,
     input  seq_t                                           tail_seq,
+    input  logic                                           head_leave,
+    input  seq_t                                           head_leave_seq,
     input  logic                                           head_colmv_use,
     input  logic                                           head_colmv_use_next,
     input  logic                                           head_done,
@@ -48,6 +50,8 @@ module fme_window_colmv
 
   colmv_state_e colmv_state_q;
   seq_t colmv_seq_q;
+  // the head has left the reader's picture, as the walkers keep it
+  logic colmv_left_q;
   logic [SLOT_W-1:0] colmv_slot_q;
   logic [CTU_COUNT_W-1:0] colmv_index_q;
   logic [CTU_COUNT_W-1:0] colmv_count_q;
@@ -62,6 +66,8 @@ module fme_window_colmv
   logic [ENTRIES-1:0] entry_valid_q;
   logic [ENTRIES-1:0] entry_done_q;
   colmv_tag_t [ENTRIES-1:0] entry_tag_q;
+  // the head has left the entry's picture, so the entry is stale whatever its number
+  logic [ENTRIES-1:0] entry_left_q;
   logic [ENTRIES-1:0][MFIELD_BEATS-1:0][BEAT_W-1:0] entry_data_q;
   logic entry_write_q;
   logic entry_read_q;
@@ -74,6 +80,8 @@ module fme_window_colmv
   /* verilator lint_on UNUSEDSIGNAL */
   logic colmv_has_pic;
   logic colmv_behind;
+  logic colmv_leaving;
+  seq_t colmv_seq_next;
   logic colmv_dep_ok;
   logic colmv_in_limit;
   logic colmv_raise;
@@ -84,7 +92,10 @@ module fme_window_colmv
   assign colmv_state = slot_state[colmv_slot_q];
   assign colmv_dep_state = slot_state[colmv_dep_slot_q];
   assign colmv_has_pic = (colmv_seq_q != tail_seq);
-  assign colmv_behind = seq_before(colmv_seq_q, head_seq);
+  assign colmv_behind = colmv_left_q;
+  assign colmv_leaving = head_leave && (head_leave_seq == colmv_seq_q);
+  // the next picture, or the head's once the reader's own has been left
+  assign colmv_seq_next = colmv_behind ? head_seq : colmv_seq_q + 1'b1;
   assign colmv_in_limit = (colmv_index_q < colmv_count_q) &&
       (colmv_index_q < colmv_state.ctu_limit);
   assign colmv_dep_ok = !colmv_dep_q || queue_dep_ended[colmv_seq_q[QUEUE_INDEX_W-1:0]] ||
@@ -97,6 +108,7 @@ module fme_window_colmv
     if (!rst_n) begin
       colmv_state_q <= COLMV_IDLE;
       colmv_seq_q <= '0;
+      colmv_left_q <= 1'b0;
       colmv_slot_q <= '0;
       colmv_index_q <= '0;
       colmv_count_q <= '0;
@@ -108,15 +120,18 @@ module fme_window_colmv
       colmv_req_q <= '0;
       colmv_burst_q <= '0;
     end else begin
+      // Each move below to colmv_seq_next also sets the flag of the new picture. Only the
+      // head's picture can be left in that cycle, and head_leave_seq is the head's.
+      colmv_left_q <= colmv_left_q || colmv_leaving;
+
       unique case (colmv_state_q)
         COLMV_IDLE: begin
-          if (colmv_has_pic) begin
-            if (colmv_behind) begin
-              colmv_seq_q <= colmv_seq_q + 1'b1;
-            end else begin
-              colmv_slot_q  <= queue_slot[colmv_seq_q[QUEUE_INDEX_W-1:0]];
-              colmv_state_q <= COLMV_LOAD;
-            end
+          if (colmv_behind) begin
+            colmv_seq_q  <= colmv_seq_next;
+            colmv_left_q <= head_leave;
+          end else if (colmv_has_pic) begin
+            colmv_slot_q  <= queue_slot[colmv_seq_q[QUEUE_INDEX_W-1:0]];
+            colmv_state_q <= COLMV_LOAD;
           end
         end
 
@@ -129,7 +144,8 @@ module fme_window_colmv
           if (colmv_cfg.colmv_use) begin
             colmv_state_q <= COLMV_START;
           end else begin
-            colmv_seq_q   <= colmv_seq_q + 1'b1;
+            colmv_seq_q   <= colmv_seq_next;
+            colmv_left_q  <= colmv_behind && head_leave;
             colmv_state_q <= COLMV_IDLE;
           end
         end
@@ -148,7 +164,8 @@ module fme_window_colmv
               colmv_addr_q <= colmv_addr_q + axi_addr_t'(MFIELD_CTU_BYTES);
             end
           end else if (colmv_behind || !colmv_in_limit) begin
-            colmv_seq_q   <= colmv_seq_q + 1'b1;
+            colmv_seq_q   <= colmv_seq_next;
+            colmv_left_q  <= colmv_behind && head_leave;
             colmv_state_q <= COLMV_IDLE;
           end else if (colmv_raise) begin
             colmv_req_valid_q <= 1'b1;
@@ -173,10 +190,10 @@ module fme_window_colmv
   end
 
   // entries, oldest first
-  assign entry_stale = seq_before(
-      entry_tag_q[entry_read_q].seq, head_seq
-  ) || ((entry_tag_q[entry_read_q].seq == head_seq) &&
-        (CTU_COUNT_W'(entry_tag_q[entry_read_q].index) < head_idx));
+  // An entry not left names a picture in the queue, at or after the head.
+  assign entry_stale = entry_left_q[entry_read_q] ||
+      ((entry_tag_q[entry_read_q].seq == head_seq) &&
+       (CTU_COUNT_W'(entry_tag_q[entry_read_q].index) < head_idx));
   assign entry_pop = entry_valid_q[entry_read_q] && entry_done_q[entry_read_q] &&
       (entry_stale || (head_done && head_colmv_use));
 
@@ -185,13 +202,21 @@ module fme_window_colmv
       entry_valid_q <= '0;
       entry_done_q  <= '0;
       entry_tag_q   <= '0;
+      entry_left_q  <= '0;
       entry_write_q <= 1'b0;
       entry_read_q  <= 1'b0;
     end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (head_leave && (head_leave_seq == entry_tag_q[entry].seq)) begin
+          entry_left_q[entry] <= 1'b1;
+        end
+      end
       if (colmv_req_valid_q && colmv_req_taken) begin
         entry_valid_q[entry_write_q] <= 1'b1;
         entry_done_q[entry_write_q] <= 1'b0;
         entry_tag_q[entry_write_q] <= '{seq: colmv_seq_q, index: colmv_index_q[CTU_INDEX_W-1:0]};
+        // a burst taken after the head left its picture fills a stale entry
+        entry_left_q[entry_write_q] <= colmv_behind || colmv_leaving;
         entry_write_q <= !entry_write_q;
       end
       if (colmv_beat_valid && (colmv_beat_index == 4'hf)) begin
@@ -223,12 +248,14 @@ module fme_window_colmv
 
   // head view
   assign colmv_head_ready = !head_colmv_use || (entry_valid_q[entry_read_q] &&
-      entry_done_q[entry_read_q] && (entry_tag_q[entry_read_q].seq == head_seq) &&
+      entry_done_q[entry_read_q] && !entry_left_q[entry_read_q] &&
+      (entry_tag_q[entry_read_q].seq == head_seq) &&
       (CTU_COUNT_W'(entry_tag_q[entry_read_q].index) == head_idx));
 
   // the next CTU of the same picture, so that its ready bit follows the done pulse at once
   assign colmv_next_ready = !head_colmv_use || (entry_valid_q[!entry_read_q] &&
-      entry_done_q[!entry_read_q] && (entry_tag_q[!entry_read_q].seq == head_seq) &&
+      entry_done_q[!entry_read_q] && !entry_left_q[!entry_read_q] &&
+      (entry_tag_q[!entry_read_q].seq == head_seq) &&
       (CTU_COUNT_W'(entry_tag_q[!entry_read_q].index) == head_idx + 1'b1));
 
   // field outputs

@@ -296,6 +296,8 @@ module fme_window_control
       .head_seq(head_seq_q),
       .head_idx(head_idx_q),
       .tail_seq(tail_seq_q),
+      .head_leave(head_leave),
+      .head_leave_seq(head_seq_q),
       .head_colmv_use(head_colmv_use_q),
       .head_colmv_use_next(head_colmv_use_next),
       .head_done(me_win_ctu_done && head_loaded_q && !head_at_limit),

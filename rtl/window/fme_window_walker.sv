@@ -49,6 +49,10 @@ module fme_window_walker
 
   walk_state_e walk_state_q;
   seq_t walk_seq_q;
+  // The head has left the walker's picture. Set in the cycle the head leaves it, and
+  // a walker that moves on from such a picture goes to the head's picture, so a
+  // sequence number without this flag always names a picture in the queue.
+  logic walk_left_q;
   logic [SLOT_W-1:0] walk_slot_q;
   // slot and state are read a few fields at a time
   /* verilator lint_off UNUSEDSIGNAL */
@@ -109,9 +113,15 @@ module fme_window_walker
   fill_pos_t [TAG_DEPTH-1:0] tag_q;
   logic [1:0] tag_write_q;
   logic [1:0] tag_read_q;
+  logic [TAG_DEPTH-1:0] tag_leaving;
+  logic done_leaving;
+  logic landed_leaving;
 
   logic walk_has_pic;
   logic walk_behind;
+  logic walk_leaving;
+  seq_t walk_seq_next;
+  logic walk_gate_left;
   logic walk_gate_open;
   logic walk_dep_ok;
   logic walk_credit_ok;
@@ -128,7 +138,10 @@ module fme_window_walker
 
   assign walk_cfg = slot_cfg[walk_slot_q];
   assign walk_has_pic = (walk_seq_q != tail_seq);
-  assign walk_behind = seq_before(walk_seq_q, head_seq);
+  assign walk_behind = walk_left_q;
+  assign walk_leaving = head_leave && (head_leave_seq == walk_seq_q);
+  // the next picture, or the head's once the walker's own has been left
+  assign walk_seq_next = walk_behind ? head_seq : walk_seq_q + 1'b1;
   assign walk_last_unit = (walk_unit_q + 1'b1 == walk_unit_end_q);
   assign walk_credit_ok = (credit_q >= CreditWidth'(CREDIT_COST));
   assign walk_abandon = walk_behind &&
@@ -141,9 +154,11 @@ module fme_window_walker
       walk_dep_state.ended || (walk_dep_state.ctus_acked > walk_tile_index);
 
   // fill gate
-  assign walk_gate_open = walk_gate_free_q || seq_before(
-      walk_gate_seq_q, head_seq
-  ) || ((head_seq == walk_gate_seq_q) && (head_idx > walk_gate_thresh_q));
+  // The gate's picture has been left once the head leaves the previous user (step 0)
+  // or the walker's own picture (later steps), so no sequence numbers are ordered here.
+  assign walk_gate_left = walk_first_step_q ? !prev_active_q : walk_behind;
+  assign walk_gate_open = walk_gate_free_q || walk_gate_left ||
+      ((head_seq == walk_gate_seq_q) && (head_idx > walk_gate_thresh_q));
 
   assign walk_raise = (walk_state_q == WALK_BURST) && !walk_req_valid_q && !walk_behind &&
       walk_credit_ok && walk_dep_ok;
@@ -183,6 +198,7 @@ module fme_window_walker
     if (!rst_n) begin
       walk_state_q <= WALK_IDLE;
       walk_seq_q <= '0;
+      walk_left_q <= 1'b0;
       walk_slot_q <= '0;
       walk_cols_q <= '0;
       walk_rows_q <= '0;
@@ -228,16 +244,18 @@ module fme_window_walker
       if (head_leave && (head_leave_seq == prev_seq_q)) begin
         prev_active_q <= 1'b0;
       end
+      // Each move below to walk_seq_next also sets the flag of the new picture. Only the
+      // head's picture can be left in that cycle, and head_leave_seq is the head's.
+      walk_left_q <= walk_left_q || walk_leaving;
 
       unique case (walk_state_q)
         WALK_IDLE: begin
-          if (walk_has_pic) begin
-            if (walk_behind) begin
-              walk_seq_q <= walk_seq_q + 1'b1;
-            end else begin
-              walk_slot_q  <= queue_slot[walk_seq_q[QUEUE_INDEX_W-1:0]];
-              walk_state_q <= WALK_LOAD;
-            end
+          if (walk_behind) begin
+            walk_seq_q  <= walk_seq_next;
+            walk_left_q <= head_leave;
+          end else if (walk_has_pic) begin
+            walk_slot_q  <= queue_slot[walk_seq_q[QUEUE_INDEX_W-1:0]];
+            walk_state_q <= WALK_LOAD;
           end
         end
 
@@ -271,7 +289,8 @@ module fme_window_walker
             walk_state_q <= WALK_START;
           end else begin
             done_pos_q   <= '{valid: 1'b1, seq: walk_seq_q, step: '1, col: '1};
-            walk_seq_q   <= walk_seq_q + 1'b1;
+            walk_seq_q   <= walk_seq_next;
+            walk_left_q  <= walk_behind && head_leave;
             walk_state_q <= WALK_IDLE;
           end
         end
@@ -310,7 +329,8 @@ module fme_window_walker
           walk_burst_addr_q <= walk_item_addr;
           if (walk_abandon) begin
             prev_active_q <= 1'b0;
-            walk_seq_q <= walk_seq_q + 1'b1;
+            walk_seq_q <= walk_seq_next;
+            walk_left_q <= head_leave;
             walk_state_q <= WALK_IDLE;
           end else if (walk_gate_open) begin
             walk_state_q <= WALK_BURST;
@@ -320,7 +340,8 @@ module fme_window_walker
         WALK_BURST: begin
           if (walk_abandon) begin
             prev_active_q <= 1'b0;
-            walk_seq_q <= walk_seq_q + 1'b1;
+            walk_seq_q <= walk_seq_next;
+            walk_left_q <= head_leave;
             walk_state_q <= WALK_IDLE;
           end else if (walk_raise) begin
             walk_req_valid_q <= 1'b1;
@@ -382,15 +403,34 @@ module fme_window_walker
             prev_seq_q <= walk_seq_q;
             prev_row_start_q <= walk_count_q - CTU_COUNT_W'(walk_cols_q);
             prev_cols_q <= walk_cols_q;
-            walk_seq_q <= walk_seq_q + 1'b1;
+            walk_seq_q <= walk_seq_next;
+            walk_left_q <= walk_behind && head_leave;
             walk_state_q <= WALK_IDLE;
           end
         end
 
         default: walk_state_q <= WALK_IDLE;
       endcase
+
+      // A done position is never of a picture the head has left. The walker's position is
+      // at or behind the walker's picture, so it is left too once that picture is.
+      if (walk_behind || walk_leaving || done_leaving) begin
+        done_pos_q.valid <= 1'b0;
+      end
     end
   end
+
+  // Positions of the picture the head leaves are cleared in that cycle, so a valid one
+  // names a picture in the queue, at or after the head, and orders against the head
+  // within the queue's depth.
+  always_comb begin
+    for (int tag = 0; tag < TAG_DEPTH; tag++) begin
+      tag_leaving[tag] = head_leave && (head_leave_seq == tag_q[tag].seq);
+    end
+  end
+
+  assign done_leaving   = head_leave && (head_leave_seq == done_pos_q.seq);
+  assign landed_leaving = head_leave && (head_leave_seq == landed_q.seq);
 
   // credits and landed position
   always_ff @(posedge clk or negedge rst_n) begin
@@ -403,9 +443,15 @@ module fme_window_walker
     end else begin
       credit_q <= credit_q + CreditWidth'(walk_credit_release) -
           ((walk_req_valid_q && walk_req_taken) ? CreditWidth'(CREDIT_COST) : '0);
+      for (int tag = 0; tag < TAG_DEPTH; tag++) begin
+        if (tag_leaving[tag]) begin
+          tag_q[tag].valid <= 1'b0;
+        end
+      end
+      // a burst taken after the head left its picture lands as no position
       if (walk_req_valid_q && walk_req_taken && walk_burst_q.item_end) begin
         tag_q[tag_write_q] <= '{
-            valid: 1'b1,
+            valid: !walk_behind && !walk_leaving,
             seq: walk_seq_q,
             step: walk_step_q,
             col: walk_col_q
@@ -415,10 +461,14 @@ module fme_window_walker
       // Items without a burst have no beat to mark them, so once nothing is outstanding
       // the walker's own position counts as landed.
       if (walk_item_landed) begin
-        landed_q   <= tag_q[tag_read_q];
-        tag_read_q <= tag_read_q + 1'b1;
+        landed_q       <= tag_q[tag_read_q];
+        landed_q.valid <= tag_q[tag_read_q].valid && !tag_leaving[tag_read_q];
+        tag_read_q     <= tag_read_q + 1'b1;
       end else if (credit_q == CreditWidth'(CREDIT_MAX)) begin
-        landed_q <= done_pos_q;
+        landed_q       <= done_pos_q;
+        landed_q.valid <= done_pos_q.valid && !done_leaving;
+      end else if (landed_leaving) begin
+        landed_q.valid <= 1'b0;
       end
     end
   end

@@ -24,7 +24,9 @@ SLANG     ?= slang
 # full_busy: a full-resolution read every cycle on the same six banks, which the window
 # must hold now and then for its fills. dec_busy: the same with a decimated read every
 # cycle on the same seven banks. zero_limit: pictures cut to no CTU before the head reaches
-# them, two back to back, between pictures that use their own fields.
+# them, two back to back, between pictures that use their own fields. seq_wrap: ten pictures
+# cut to no CTU at dispatch between pictures that read other planes, so the head passes more
+# than half the sequence range beyond the last landed picture.
 RUNS := \
   mixed_small:1:+ctu_cycles=200 \
   mixed_random_latency:2:+ctu_cycles=300+latency_min=20+latency_max=400+ready_percent=40 \
@@ -43,7 +45,9 @@ RUNS := \
   dec_busy:14:+ctu_cycles=1500+dec_busy \
   dec_busy_large:15:+ctu_cycles=1500+dec_busy-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
   zero_limit:16:+ctu_cycles=200+scenario=zero_limit \
-  zero_limit_fast:17:+ctu_cycles=20+scenario=zero_limit
+  zero_limit_fast:17:+ctu_cycles=20+scenario=zero_limit \
+  seq_wrap:18:+ctu_cycles=200+scenario=seq_wrap \
+  seq_wrap_large:19:+ctu_cycles=200+scenario=seq_wrap-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
 
 run_name = $(word 1,$(subst :, ,$(1)))
 run_seed = $(word 2,$(subst :, ,$(1)))

@@ -129,6 +129,8 @@ module tb_fme_window #(
   longint full_held = 0;
   bit dec_busy = 1'b0;
   longint dec_held = 0;
+  // each picture dispatched only once the head has left the one before
+  bit dispatch_alone = 1'b0;
 
   // reference content, the decimated planes share the luma plane numbers
   logic [9:0] luma[LUMA_PLANES][PLANE_H][PLANE_W];
@@ -964,6 +966,26 @@ module tb_fme_window #(
       add_picture(256, 120, 2'b11, 1'b1, 2, 2, 2);
       add_picture(192, 128, 2'b11, 1'b0, 1, 0, 0, -1, 0, 0);
       add_picture(192, 128, 2'b11, 1'b1, 0, 1, 1);
+    end else if (scenario == "seq_wrap") begin
+      // Ten pictures cut to no CTU at dispatch pass through the queue at once, one at a
+      // time, as pictures that end with DEPENDENCY do, so the last picture walked to its
+      // end falls eleven behind the head, more than half the sequence range. The pictures
+      // after them read planes and a field that no picture before them reads, so a ready
+      // bit that rose on the old landed position would give reads of the old planes.
+      dispatch_alone = 1'b1;
+      fill_plane(0, 192, 128);
+      fill_plane(1, 192, 128);
+      fill_plane(2, 192, 128);
+      fill_plane(3, 192, 128);
+      fill_field(0, 6);
+      fill_field(1, 6);
+      add_picture(192, 128, 2'b11, 1'b1, 0, 1, 0);
+      add_picture(192, 128, 2'b11, 1'b1, 1, 0, 0);
+      for (int index = 0; index < 10; index++) begin
+        add_picture(192, 128, 2'b11, 1'b1, 0, 1, 0, -1, 0, 0);
+      end
+      add_picture(192, 128, 2'b11, 1'b1, 2, 3, 1);
+      add_picture(192, 128, 2'b11, 1'b1, 3, 2, 1);
     end else if (scenario == "wide") begin
       fill_plane(0, 640, 328);
       fill_plane(1, 640, 328);
@@ -1008,6 +1030,10 @@ module tb_fme_window #(
     fork
       begin
         for (int p = 0; p < picture_count; p++) begin
+          if (dispatch_alone && p > 0) begin
+            wait (pic_left[p-1]);
+            repeat (20) @(negedge clk);
+          end
           dispatch(p);
         end
       end
