@@ -248,6 +248,11 @@ PNR_DIR        ?= $(BUILD_DIR)/pnr
 LAYOUT_CONFIG  ?= syn/layout/config.mk
 LAYOUT_SDC     ?= syn/layout/fme_layout.sdc
 LAYOUT_FAST_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
+# Inputs of the register file, the AXI manager and the record writer that come
+# straight from the block's pins take the top-level SDC's minimum delay.
+PNR_FLOW_fme_regfile ?= LAYOUT_CHIP_INPUTS="s_axil_*"
+PNR_FLOW_fme_axi_manager ?= LAYOUT_CHIP_INPUTS="m_axi_*"
+PNR_FLOW_fme_record_writer ?= LAYOUT_CHIP_INPUTS=notify_ready
 # The temporal classifier is laid out with the decision unit as fme_mode_decision, the
 # module the top instantiates. Alone the classifier had 5,593 pins for 30,092 cells,
 # about a quarter more pins for each micron of its edge than the decision unit, and the

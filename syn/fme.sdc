@@ -24,9 +24,9 @@ set_output_delay -clock clk -max 625 [all_outputs]
 set_output_delay -clock clk -min 30 [all_outputs]
 
 # reset
-# rst_n reaches the registers only as an asynchronous clear. Its release is
-# retimed by the reset synchronizer at the top and its tree is timed after layout,
-# so it is cut here rather than held to the unit's port budget.
+# rst_n reaches the registers only as an asynchronous clear, and synthesis leaves it
+# one unbuffered net, so it is cut here. The unit's layout times its recovery and
+# removal once the clock tree is built.
 set reset_port [get_ports -quiet rst_n]
 if {[llength $reset_port] > 0} {
   set_false_path -from $reset_port

@@ -40,6 +40,8 @@ set_output_delay -clock clk -max 1040 $notify_outputs
 set_output_delay -clock clk -min 30 $notify_outputs
 
 # reset
-# rst_n only clears registers asynchronously and its release is retimed by the
-# block's reset synchronizer, whose tree is timed after layout, so it is cut here.
+# The rst_n pin reaches only the two flops of the reset synchronizer, whose release is
+# asynchronous to clk by design, so it is cut here. The synchronizer's output net to
+# the units is not cut, so its recovery is timed here at the slow corner. The block has
+# no layout of its own, so that net's removal and routed delay are not timed.
 set_false_path -from [get_ports rst_n]

@@ -6,6 +6,9 @@ import sys
 from pathlib import Path
 
 
+CHECKS = ("setup", "hold", "recovery", "removal")
+
+
 def fail(message):
     print(f"FAIL {message}")
     sys.exit(1)
@@ -56,6 +59,7 @@ def corner_slacks(log_path):
         fail(f"missing timing log {log_path}")
     slacks = {}
     trees = {}
+    input_holds = {}
     for line in log_path.read_text().splitlines():
         if line.startswith("tree "):
             match = re.fullmatch(r"tree (WC|BC) ([0-9]+\.[0-9]+) ([0-9]+\.[0-9]+)", line.strip())
@@ -63,9 +67,16 @@ def corner_slacks(log_path):
                 fail(f"unparsed or repeated line in {log_path}: {line}")
             trees[match.group(1)] = (float(match.group(2)), float(match.group(3)))
             continue
+        if line.startswith("worst hold from an input port "):
+            match = re.fullmatch(r"worst hold from an input port at (WC|BC): (-?[0-9]+\.[0-9]) ps, (\S+) to (\S+)",
+                                 line.strip())
+            if not match or match.group(1) in input_holds:
+                fail(f"unparsed or repeated line in {log_path}: {line}")
+            input_holds[match.group(1)] = (float(match.group(2)), match.group(3), match.group(4))
+            continue
         if not line.startswith("corner "):
             continue
-        match = re.fullmatch(r"corner (WC|BC) (setup|hold) (-?[0-9]+\.[0-9])", line.strip())
+        match = re.fullmatch(r"corner (WC|BC) (setup|hold|recovery|removal) (-?[0-9]+\.[0-9])", line.strip())
         if not match:
             fail(f"unparsed line in {log_path}: {line}")
         key = (match.group(1), match.group(2))
@@ -75,10 +86,12 @@ def corner_slacks(log_path):
             fail(f"{key[1]} slack at {key[0]} before its clock tree in {log_path}")
         slacks[key] = float(match.group(3))
     for corner in ("WC", "BC"):
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if (corner, check) not in slacks:
                 fail(f"no {check} slack at {corner} in {log_path}")
-    return slacks, trees
+        if corner not in input_holds:
+            fail(f"no worst hold from an input port at {corner} in {log_path}")
+    return slacks, trees, input_holds
 
 
 def main():
@@ -98,11 +111,13 @@ def main():
     cells = metric(finish, "finish__design__instance__count__stdcell", finish_path)
     unrouted = unrouted_nets(results / "6_final.def")
     holds = hold_buffers(results / "6_final.v")
-    slacks, trees = corner_slacks(timing_log)
+    slacks, trees, input_holds = corner_slacks(timing_log)
 
     print(f"{design}: cells {cells}, hold buffers {holds}, area {area:.1f} um2, macros {macros}, "
           f"drc {drc}, unrouted nets {len(unrouted)}, "
-          + ", ".join(f"{c} {k} {v:.1f} ps" for (c, k), v in sorted(slacks.items()))
+          + ", ".join(f"{c} {k} {slacks[(c, k)]:.1f} ps" for c in ("WC", "BC") for k in CHECKS)
+          + ", " + ", ".join(f"{c} hold from an input port {v:.1f} ps ({start} to {end})"
+                             for c, (v, start, end) in sorted(input_holds.items()))
           + ", " + ", ".join(f"tree {c} {a:.1f} to {b:.1f} ps" for c, (a, b) in sorted(trees.items())))
     problems = []
     if drc != 0:

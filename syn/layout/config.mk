@@ -30,6 +30,9 @@ export PLACE_DENSITY    ?= 0.60
 # unit blocks carry wide interfaces, so pins take every track
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
+# input ports that face the block's own pins, by name pattern
+export LAYOUT_CHIP_INPUTS ?=
+
 # hold is repaired at the fast corner with a margin, because the clock tree is
 # built at the slow one
 export HOLD_SLACK_MARGIN  = 40

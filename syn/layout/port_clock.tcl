@@ -87,3 +87,16 @@ proc sdc_reference_pins {path} {
   }
   return $pins
 }
+
+# lift the cut on the reset port, which must carry port delays of its own
+proc time_reset_release {} {
+  set reset [get_ports -quiet rst_n]
+  if {[llength $reset] != 1} {
+    error "no reset port rst_n"
+  }
+  unset_path_exceptions -from $reset
+  set paths [find_timing_paths -from $reset -path_delay min_max -group_path_count 1]
+  if {[llength $paths] == 0} {
+    error "rst_n reaches no timed check"
+  }
+}
