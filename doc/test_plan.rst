@@ -97,6 +97,9 @@ step-0 fill of a narrow picture that waits on    window_step0_narrow,        non
 a wider picture's last CTU row on one reference  window_step0_wide (large)
 two pictures with no CTU to run between a        window_zero_limit           none
 picture and the one using its co-located field
+twelve pictures ending at dispatch between a     window_seq_wrap,            none
+read error and pictures that search planes       window (seq_wrap)
+the window has not held since
 sustained rate at 3840 wide with two references  wide_sustained (large)      none
 last CTU row of 56 rows                          edge_partial, tall_1080     ``cov_last_row_56``
 no reference searched                            no_refs, first pictures     ``cov_refs_zero``
@@ -165,7 +168,10 @@ the model expects WRITE_ERROR alone with exactly the CTUs before the failed
 write done.
 
 After a source read error at CTU ``r`` the model holds the CTUs done from
-``r + 1`` to the CTU count, because that CTU had started. In
+``r + 1`` to ``r + 3``, at most the CTU count, because that CTU had started
+and the source fetch takes at most two more. window_seq_wrap fails one beat
+of the first source burst of a picture, which must end with one to three
+CTUs done. In
 read_error_second_last the memory holds the failed last burst of CTU 4 until
 the first read of CTU 5 is outstanding, so all six CTUs must be done. In
 abort_all_started the host aborts while the first read of the last CTU is

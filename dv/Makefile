@@ -24,7 +24,7 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      descriptor_read_error window_read_errors write_error_last write_error_middle commit_rejected \
                      stale_epoch register_port all_contexts_busy write_error_read_error write_error_abort \
                      write_error_dependency write_first_read_error write_first_abort read_error_second_last \
-                     abort_all_started window_step0_narrow window_zero_limit
+                     abort_all_started window_step0_narrow window_zero_limit window_seq_wrap
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -65,9 +65,19 @@ PERF_CYCLES_small ?= 10000
 # measurement cases short enough for make test, and the release measurements of make perf
 PERF_QUICK_large   ?= narrow_column switch_2160_1080 wide_pan window_step0_wide wide_sustained
 PERF_QUICK_small   ?= narrow_column
-PERF_RELEASE_large ?= perf_2160p perf_contexts_large perf_contexts_large_1920 truth_horizontal truth_vertical \
-                      truth_noise truth_testsrc
-PERF_RELEASE_small ?= perf_1080p perf_contexts_small
+# true displacement on noise and smooth stills at displacements off the 4-sample grid and near
+# the range limits, two stills each
+TRUTH_CLIPS ?= truth_noise_30_2_seed1 truth_noise_30_2_seed2 truth_noise_n61_n7_seed1 \
+               truth_noise_n61_n7_seed2 truth_noise_13_45_seed1 truth_noise_13_45_seed2 \
+               truth_noise_n120_n52_seed1 truth_noise_n120_n52_seed2 truth_noise_125_n61_seed1 \
+               truth_noise_125_n61_seed2 truth_noise_512x256_30_2_seed1 truth_smooth_30_2_seed1 \
+               truth_smooth_30_2_seed2 truth_smooth_n61_n7_seed1 truth_smooth_n61_n7_seed2 \
+               truth_smooth_13_45_seed1 truth_smooth_13_45_seed2 truth_smooth_n120_n52_seed1 \
+               truth_smooth_n120_n52_seed2 truth_smooth_125_n61_seed1 truth_smooth_125_n61_seed2 \
+               truth_smooth_512x256_30_2_seed1
+PERF_RELEASE_large ?= perf_2160p perf_contexts_large perf_contexts_large_1920 perf_contexts_narrow \
+                      truth_horizontal truth_vertical truth_noise truth_testsrc $(TRUTH_CLIPS)
+PERF_RELEASE_small ?= perf_1080p perf_contexts_small $(TRUTH_CLIPS)
 
 PERF_MEASURED       = $(sort $(foreach build,large small,$(PERF_QUICK_$(build)) $(PERF_RELEASE_$(build))))
 
@@ -77,17 +87,23 @@ PERF_TRUTH   = +require_true_displacement +min_true_displacement=$(PERF_MIN_SHAR
 PERF_ARGS_narrow_column       = +sustained_after=2
 PERF_ARGS_perf_2160p          = +sustained_after=2 $(PERF_HELD) $(PERF_TRUTH)
 PERF_ARGS_perf_1080p          = +sustained_after=2 $(PERF_HELD)
-PERF_ARGS_perf_contexts_large = $(PERF_HELD)
-PERF_ARGS_perf_contexts_small = $(PERF_HELD)
+PERF_ARGS_perf_contexts_large = +sustained_after=1 $(PERF_HELD)
+PERF_ARGS_perf_contexts_small = +sustained_after=1 $(PERF_HELD)
 PERF_ARGS_perf_contexts_large_1920 = $(PERF_HELD)
+PERF_ARGS_perf_contexts_narrow = +sustained_after=1 $(PERF_HELD) +ar_ready=75 +aw_ready=75 +w_ready=75 \
+                                 +notify_ready=75
 PERF_ARGS_truth_horizontal    = $(PERF_TRUTH)
 PERF_ARGS_truth_vertical      = $(PERF_TRUTH)
 PERF_ARGS_truth_noise         = $(PERF_TRUTH)
 PERF_ARGS_truth_testsrc       = $(PERF_TRUTH)
 PERF_ARGS_wide_sustained      = +sustained_after=2 $(PERF_HELD)
+$(foreach clip,$(TRUTH_CLIPS),$(eval PERF_ARGS_$(clip) = $$(PERF_TRUTH)))
 
 # failing measurements kept in, each also a known issue in the README
-PERF_KNOWN ?=
+PERF_KNOWN ?= $(foreach build,large small,$(addprefix perf-$(build)-,truth_noise_30_2_seed1 truth_noise_30_2_seed2 \
+                truth_noise_n61_n7_seed2 truth_noise_13_45_seed1 truth_noise_n120_n52_seed1 truth_noise_n120_n52_seed2 \
+                truth_noise_512x256_30_2_seed1 truth_smooth_13_45_seed1 truth_smooth_13_45_seed2))
+PERF_KNOWN += perf-large-perf_contexts_narrow
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
 # reference, the same case without the retune, with the memory and notify port held to fixed
@@ -108,6 +124,8 @@ TIMING_ALL = $(TIMING_CASES) $(TIMING_PAIRS) $(addsuffix _ref,$(TIMING_PAIRS))
 
 # run options of single cases
 CASE_ARGS_abort_queued ?= +latency=200
+CASE_ARGS_window_seq_wrap ?= +latency=2 +notify_ready=100 +ar_ready=100 +aw_ready=100 +w_ready=100 +r_gap=0 \
+                             +r_switch=0 +b_gap=0
 
 UNIT_DIRS ?= $(patsubst %/Makefile,%,$(wildcard unit/*/Makefile))
 

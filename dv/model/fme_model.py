@@ -834,7 +834,7 @@ def injected_outcome(op, ref_use, colmv_use, count, events=()):
         names.add("READ_ERROR")
     source = op.get("source_fault")
     if source is not None:
-        if not 0 < source < count:
+        if not 0 <= source < count:
             raise ValueError(f"source read fault on CTU {source} of a picture of {count} CTUs")
         names.add("READ_ERROR")
     faults = op.get("write_faults")
@@ -858,8 +858,9 @@ def injected_outcome(op, ref_use, colmv_use, count, events=()):
             return status, first_write
         return status, -(first_write + 1)
     if names == {"READ_ERROR"} and read is None:
+        # the source fetch takes up to three CTUs ahead of the first read of the oldest
         started = source + 2 if op.get("source_fault_late") else source + 1
-        return status, ctus_range(min(started, count), count)
+        return status, ctus_range(min(started, count), min(source + 3, count))
     if names == {"ABORTED"} and op.get("abort_after") is not None:
         return status, ctus_range(op["abort_after"] + 1, count)
     return status, -(count + 1)

@@ -25,7 +25,7 @@ DEFAULTS = {
     "descriptor_error": [], "window_error": None, "write_error": None, "rejected_commit": None,
     "dummy_commit": False, "steer": [], "steer_last": None, "doorbell_in_abort": False, "after_notify": False,
     "commit_pair": None, "wait_notified": None, "before_enable": False, "recommits": 0, "counters": False,
-    "order": None,
+    "order": None, "reference_pictures": {},
 }
 
 CASE_FIELDS = {"name", "source", "width", "height", "pictures", "phases", "wait_between_phases", "extra_qps",
@@ -293,6 +293,14 @@ def context_program(fields, phases, layout, rng, scratch):
                             or (k == 0 and phase["order"] == "started_then_abort"))
             good = [p for p in pictures[first_index:-1] if not p["bad"] and p["ran"]]
             previous = [good[-1 - d] if len(good) > d else None for d in (0, 1)]
+            field_of = previous[0]
+            chosen = phase["reference_pictures"].get(str(len(pictures) - 1))
+            if chosen is not None:
+                # reference 0, reference 1 and field named by picture number within the context
+                if max(chosen) >= len(pictures) - 1:
+                    raise ValueError(f"picture {len(pictures) - 1} names a later picture as its reference")
+                previous = [pictures[number] for number in chosen[:2]]
+                field_of = pictures[chosen[2]]
             entry["reference"] = previous[0]
             flags = 0
             refs = [0, 0]
@@ -303,9 +311,9 @@ def context_program(fields, phases, layout, rng, scratch):
                     flags |= 1 << r
                     refs[r] = previous[r]["src"]
                     decs[r] = previous[r]["out"] + 3072 * previous[r]["geometry"].count
-            if phase["colmv"] and previous[0] is not None:
+            if phase["colmv"] and field_of is not None:
                 flags |= 4
-                colmv = previous[0]["out"] + 2560 * previous[0]["geometry"].count
+                colmv = field_of["out"] + 2560 * field_of["geometry"].count
                 if phase["crafted_colmv"]:
                     # full 16-bit range, so the saturation to 10 bits is exercised
                     colmv = cursor
@@ -333,9 +341,12 @@ def context_program(fields, phases, layout, rng, scratch):
             held_release = []
             if phase["read_error"] and phase["read_error"][0] == k:
                 ctu = phase["read_error"][1]
-                if not 0 < ctu < geometry.count:
-                    raise ValueError("read_error names a CTU outside 1 to the CTU count")
+                if not 0 <= ctu < geometry.count:
+                    raise ValueError("read_error names a CTU outside the picture")
                 first, last = source_burst(src, geometry, ctu)
+                beat = phase["read_error"][2] if len(phase["read_error"]) > 2 else None
+                if beat is not None and (phase["order"] is not None or not 0 <= beat < 16):
+                    raise ValueError("a failed beat needs no order and a beat number from 0 to 15")
                 if phase["order"] == "write_then_read":
                     if not write_faults or min(fault[1] for fault in write_faults) >= ctu:
                         raise ValueError("write_then_read needs a failed write of a CTU before the failed read")
@@ -351,7 +362,10 @@ def context_program(fields, phases, layout, rng, scratch):
                     program.append(f"rhold 0x{first:x} 0x{last:x}")
                     held_release = [f"read_issued 0x{following[0]:x} 0x{following[1]:x}", "rrelease"]
                     faults["source_fault_late"] = True
-                program.append(f"slverr_once 0x{first:x} 0x{last:x}")
+                if beat is None:
+                    program.append(f"slverr_once 0x{first:x} 0x{last:x}")
+                else:
+                    program.append(f"slverr_beat_once 0x{first + 32 * beat:x}")
                 faults["source_fault"] = ctu
             if k == 0 and phase["order"] in ABORT_ORDERS:
                 if phase["order"] == "write_then_abort":

@@ -405,6 +405,7 @@ def test_injected_outcomes():
     assert model.injected_outcome({"read_fault": "ref1_dec"}, [1, 1], False, 6) == (status["READ_ERROR"], -7)
     assert model.injected_outcome({"read_fault": "colmv"}, [0, 0], True, 6) == (status["READ_ERROR"], -7)
     # the CTU whose source read failed has started and finishes, and later ones may have started
+    assert model.injected_outcome({"source_fault": 0}, [0, 0], False, 6) == (status["READ_ERROR"], (1, 3))
     assert model.injected_outcome({"source_fault": 3}, [0, 0], False, 6) == (status["READ_ERROR"], (4, 6))
     assert model.injected_outcome({"source_fault": 4}, [0, 0], False, 6) == (status["READ_ERROR"], (5, 6))
     assert model.injected_outcome({"source_fault": 5}, [0, 0], False, 6) == (status["READ_ERROR"], 6)
@@ -436,7 +437,7 @@ def test_injected_outcomes():
     assert model.injected_outcome({"write_faults": [(1, "record")], "write_first": True}, [0, 0], False, 6,
                                   {"ABORTED"}) == (status["WRITE_ERROR"], 1)
     for op in ({"write_faults": [(6, "record")]}, {"write_faults": [(1, "descriptor")]}, {"read_fault": "source"},
-               {"read_fault": "ref1_full"}, {"read_fault": "colmv"}, {"source_fault": 0}, {"source_fault": 6}):
+               {"read_fault": "ref1_full"}, {"read_fault": "colmv"}, {"source_fault": -1}, {"source_fault": 6}):
         try:
             model.injected_outcome(op, [1, 0], False, 6)
         except ValueError:

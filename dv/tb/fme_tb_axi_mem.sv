@@ -45,6 +45,7 @@ module fme_tb_axi_mem
     int              beat;
     longint unsigned due;
     bit              error;
+    int              error_beat;
     bit              held;
   } burst_t;
 
@@ -294,6 +295,11 @@ module fme_tb_axi_mem
         burst.due = cycle + longint'(access_latency());
         last_byte = burst.address + 32 * addr_t'(burst.length) - 1;
         burst.error = read_error_at(burst.address, last_byte) || read_error_once_at(burst.address, last_byte);
+        burst.error_beat = -1;
+        if (!burst.error) begin
+          burst.error_beat = read_error_beat_once_at(burst.address, last_byte);
+          burst.error = burst.error_beat >= 0;
+        end
         burst.held = read_hold_at(burst.address, last_byte);
         check(!in_ranges(burst.address, last_byte, read_fence_lo, read_fence_hi),
               $sformatf("memory read at 0x%0h from a context after its abort done", burst.address));
@@ -321,13 +327,14 @@ module fme_tb_axi_mem
         automatic int id = chance(r_gap_percent) ? -1 : pick_read_id();
         if (id >= 0) begin
           automatic burst_t burst = read_queue[id][0];
+          automatic bit failed = burst.error && (burst.error_beat < 0 || burst.error_beat == burst.beat);
           read_current = id;
           m_axi_rvalid <= 1'b1;
           m_axi_rid <= AXI_ID_W'(id);
           // data beside an error response carries no meaning, so it can be made junk
-          m_axi_rdata <= burst.error && error_junk ? junk_beat(~((burst.address >> 5) + addr_t'(burst.beat)))
-                                                   : read_beat(burst.address + 32 * addr_t'(burst.beat));
-          m_axi_rresp <= burst.error ? 2'b10 : 2'b00;
+          m_axi_rdata <= failed && error_junk ? junk_beat(~((burst.address >> 5) + addr_t'(burst.beat)))
+                                              : read_beat(burst.address + 32 * addr_t'(burst.beat));
+          m_axi_rresp <= failed ? 2'b10 : 2'b00;
           m_axi_rlast <= burst.beat == burst.length - 1;
         end else begin
           m_axi_rvalid <= 1'b0;
@@ -344,6 +351,7 @@ module fme_tb_axi_mem
         burst.beat = 0;
         burst.due = longint'(m_axi_awid);
         burst.error = write_error_at(burst.address, burst.address + 32 * addr_t'(burst.length) - 1);
+        burst.error_beat = -1;
         burst.held = 1'b0;
         write_queue.push_back(burst);
       end

@@ -111,6 +111,9 @@ module fme_tb_perf_monitor
     longint unsigned read_total = 0;
     real             sustained;
     real             bytes;
+    int              last_index[CONTEXTS];
+    int              busy_index;
+    int              busy_ctx = -1;
 
     // events are in time order, so the last one of a skipped picture opens the window
     foreach (events[index])
@@ -127,6 +130,24 @@ module fme_tb_perf_monitor
     sustained = per(cycles, ctus);
     $display("measure: sustained_cycles_per_ctu=%0.1f (%0d CTUs after the first %0d pictures of each context)",
              sustained, ctus, skip);
+
+    // The same rate up to the last beat of the context that ends first, so the tail in which
+    // fewer contexts run is left out. It is printed only, the limit holds the whole window.
+    foreach (seen[ctx]) seen[ctx] = 1'b0;
+    for (int index = start_index + 1; index < events.size(); index++) begin
+      seen[events[index].ctx] = 1'b1;
+      last_index[events[index].ctx] = index;
+    end
+    busy_index = events.size() - 1;
+    foreach (seen[ctx])
+      if (seen[ctx] && last_index[ctx] < busy_index) begin
+        busy_index = last_index[ctx];
+        busy_ctx = ctx;
+      end
+    if (busy_ctx >= 0 && busy_index > start_index)
+      $display("measure: sustained_all_busy_cycles_per_ctu=%0.1f (%0d CTUs up to the last beat of context %0d)",
+               per(events[busy_index].counters.cycle - first.cycle, busy_index - start_index),
+               busy_index - start_index, busy_ctx);
 
     // worst gap between two notify beats of one context, later beat outside the skipped pictures
     foreach (seen[ctx]) seen[ctx] = 1'b0;

@@ -21,6 +21,9 @@ package fme_tb_pkg;
   addr_t read_error_once_lo[$];
   addr_t read_error_once_hi[$];
 
+  // beats that fail the first read burst carrying them, the rest of that burst answered OKAY
+  addr_t read_error_beat_once[$];
+
   // ranges whose read bursts get no data until the host releases them
   addr_t read_hold_lo[$];
   addr_t read_hold_hi[$];
@@ -125,6 +128,17 @@ package fme_tb_pkg;
         return 1'b1;
       end
     return 1'b0;
+  endfunction
+
+  // beat of the burst that fails, or -1
+  function automatic int read_error_beat_once_at(addr_t first, addr_t last);
+    foreach (read_error_beat_once[index])
+      if (read_error_beat_once[index] >= first && read_error_beat_once[index] <= last) begin
+        int beat = int'((read_error_beat_once[index] - first) >> 5);
+        read_error_beat_once.delete(index);
+        return beat;
+      end
+    return -1;
   endfunction
 
   function automatic bit read_hold_at(addr_t first, addr_t last);

@@ -1546,6 +1546,7 @@ module tb_fme;
         "span":   ok &= numbers.size() == 3;
         "counters": ok &= numbers.size() == 0;
         "slverr_once": ok &= numbers.size() == 2;
+        "slverr_beat_once": ok &= numbers.size() == 1;
         "rhold":  ok &= numbers.size() == 2;
         "rheld":  ok &= numbers.size() == 0;
         "read_issued": ok &= numbers.size() == 2;
@@ -1641,6 +1642,7 @@ module tb_fme;
           read_error_once_lo.push_back(addr_t'(numbers[0]));
           read_error_once_hi.push_back(addr_t'(numbers[1]));
         end
+        "slverr_beat_once": read_error_beat_once.push_back(addr_t'(numbers[0]));
         "rhold": begin
           read_hold_lo.push_back(addr_t'(numbers[0]));
           read_hold_hi.push_back(addr_t'(numbers[1]));
