@@ -307,9 +307,10 @@ PNR_PARAMS_fme_motion_mv_line ?= MAX_WIDTH=3840
 # The coarse search drives the reference tiles of all four engines, 15,984 pins in all,
 # which need about twice the perimeter of a core at the common utilization. Its pins
 # therefore take a second pair of layers in a larger core. Since the decimated read
-# hold, a core sized for 25% left three router violations beside its pins, so it is
-# sized for 22%.
-PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=22
+# hold, a core sized for 25% left three router violations beside its pins, and one
+# sized for 22% left one once the hold repair padded its inputs less, so it is sized
+# for 20%.
+PNR_FLOW_fme_motion_coarse ?= IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" CORE_UTILIZATION=20
 # The refinement drives the reference and source tiles of all four engines, 29,670
 # pins, and loads its patch and source banks straight from its row ports, so it takes
 # the coarse search's pin layers. With each corner's ports timed against its own tree it
