@@ -725,3 +725,74 @@ The review worked these cases through without finding a fault:
 * The budget of the longer decimated latency, six cycles a CTU after the
   last coarse column (twelve in the small build), and the landing queue,
   which holds each burst before its first beat.
+
+Faults found in the released design
+-----------------------------------
+
+Runs against the released design found the faults of rows 43 to 47. Rows 43,
+46 and 47 are fixed. Rows 44 and 45 are misses of the requirements' targets
+that the design as specified cannot meet, and stand as known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 43
+     - A source read error, then twelve pictures that end with DEPENDENCY at
+       dispatch and leave the window's queue at once, then pictures that
+       search planes read long before. The landed position of the last
+       picture walked to its end fell more than half the 4-bit sequence
+       range behind the head, compared as ahead of it, and raised the ready
+       bits of a CTU whose window had not landed, so its records were wrong.
+     - high
+     - Each walker and the co-located reader mark the picture the head
+       leaves, move from it to the head's picture, and clear every kept
+       position of it, so a sequence number without the mark always names a
+       queued picture. Checkers assert that a ready bit rises only on a
+       landed position of a queued picture.
+     - window_seq_wrap at both builds and the window unit run seq_wrap, each
+       failing on the design before the fix.
+   * - 44
+     - Every context of the large build at once on pictures of one to three
+       CTUs, two references at range 128x64: 2,847 cycles per CTU. Each
+       picture's first fill step starts at the first ring row and waits for
+       the previous picture's last CTU, so the first CTU of every picture
+       waits for its windows.
+     - medium
+     - None yet. Placing each picture's first step after the previous ring
+       user's rows, a larger ring for pictures of two CTU rows and a per-ring
+       release from the motion search for three rows would meet the target.
+     - perf_contexts_narrow in ``make -C dv perf``, a known failure.
+   * - 45
+     - Noise and smooth pans off the 4-sample grid or near the range limits:
+       as few as 20% of textured blocks at the true displacement.
+     - medium
+     - None. The coarse best of the decimated planes misses on noise and
+       near the edges, and no variant of the coarse comparison tried in the
+       model met 98% on every clip.
+     - The 22 truth clips of ``make -C dv perf``, nine of them known
+       failures.
+   * - 46
+     - The layouts took 100 ps as every input's minimum delay, counting the
+       clock insertion twice once the port delays follow a register of the
+       unit's tree, so each input was assumed to hold 60 ps longer than the
+       driving unit guarantees.
+     - medium
+     - The minimum input delay is the far register's clock-to-output and
+       wire (40 ps less 30 ps of skew), and 50 ps at the block's own pins.
+     - ``make pnr`` of every unit, which reports each unit's worst BC hold
+       path from an input port.
+   * - 47
+     - ``rst_n`` was cut in every SDC, so no layout timed the recovery and
+       removal of the reset-cleared registers.
+     - medium
+     - ``rst_n`` takes a data input's budgets and is timed from the clock
+       tree on. The synchronizer's own net is timed for recovery at the top
+       level by ``make synth``.
+     - ``make pnr``, which fails a unit whose recovery or removal slack is
+       negative or missing.

@@ -114,7 +114,8 @@ every ready held high.
 | --- | --- | --- | --- | --- |
 | sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,970 | 7,572 | at most 2,500 / 10,000 | `make -C dv perf` |
 | worst interval between notify beats of that run | 7,234 | 9,084 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), mixed geometries, references and ranges | 1,408 | 4,416 | at most 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,485 | 9,005 | at most 2,500 / 10,000 | `make -C dv perf` |
+| the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128), AR, AW, W and notify ready in 75% of cycles | 2,847, missed | | at most 2,500 | `make -C dv perf` |
 | sustained cycles per CTU, 512x320 pan | 1,931 | 6,574 | at most 2,500 / 10,000 | `make test` |
 | sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,146 | | at most 2,500 | `make test` |
 | sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,771 | 9,309 | stated, not held | `make test` |
@@ -127,20 +128,21 @@ every ready held high.
 | textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| cells, area, flops | 1,106,036 cells, 1,032,932 um2, 256,872 flops | 845,155 cells, 504,137 um2, 211,190 flops | | `make synth` |
+| the same, 22 noise and smooth clips off the 4-sample grid or near the range limits (256x128 at (30,2), (-61,-7), (13,45), (-120,-52) and (125,-61), two stills each, and 512x256 at (30,2)) | 13 clips at 98% or more, the lowest 20.0% | the same | at least 98% each | `make -C dv perf` |
+| cells, area, flops | 1,105,781 cells, 1,032,955 um2, 256,879 flops | 846,042 cells, 504,182 um2, 211,198 flops | | `make synth` |
 | RAM macros, macro bits | 484 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 20,623,808 bits | 1,152 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 8,892,864 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +68.4 ps | +29.0 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +600.0 ps (analysis unit) | +541.2 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
-| line and branch coverage of rtl/ | 98.3% of lines, 98.8% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, in `.ci/run` beside the other steps | 968 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME, nothing beside it | 989 s | | at most 30 minutes | `.ci/run` |
+| worst setup slack at the slow corner, layout estimated | +34.4 ps | +76.0 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +480.8 ps (motion search) | +562.9 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| line and branch coverage of rtl/ | 98.2% of lines, 98.8% of branches | | at least 90% | `make coverage` |
+| `make test` time on 8 cores, in `.ci/run` beside the other steps | 1,156 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME, one layout beside it | 1,172 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
-`make -C dv perf` run on the released RTL, after the window cache was split
-and its reads took 9 cycles (full resolution) and 8 (decimated). Against the
-run before the split, every sustained figure moved by at most 0.4%. The
-reconfiguration and register-access rows come from `make -C dv timing`, and
-the synthesis rows from `make synth`, both on the released RTL.
+`make -C dv perf` run on the present RTL, the reconfiguration and
+register-access rows by `make -C dv timing`, and the synthesis rows by `make
+synth`. The all-contexts rows measure only pictures that search two
+references at range 128x64, from the last notify beat of the contexts' first
+pictures, which search nothing.
 
 The negative reconfiguration figure means the first picture of a new
 geometry started sooner than in the same run without the retune, because it
@@ -156,10 +158,29 @@ are tied with `-reference_pin` to the clock pin of the register nearest the
 middle of the tree at both corners, because on one balanced chip tree the
 neighbouring unit's register is clocked about as late as this unit's. Each
 corner therefore times its ports against its own tree, in the flow's repairs
-and in the timing after routing. The port delays are 625 and 100 ps at
+and in the timing after routing. The port delays are 625 and 40 ps at
 inputs and 625 and 20 ps at outputs (maximum and minimum), and a skew of
 30 ps between units is added to the maximum delays and taken off the minimum
-ones.
+ones. The minimum input delay is the far register's clock-to-output and wire
+alone, because the reference register's arrival already holds the clock
+insertion, so an input assumes new data no sooner than 10 ps after the
+reference register, which is what every unit keeps at its outputs. Inputs
+that come straight from the block's pins (`s_axil_*` of the register file,
+`m_axi_*` of the AXI manager and `notify_ready` of the record writer, named
+by `LAYOUT_CHIP_INPUTS`) take the top-level SDC's minimum of 50 ps.
+
+The synchronized reset enters every unit as `rst_n` and takes the budgets of
+a data input, because the second flop of the reset synchronizer hangs on the
+same chip tree and switches no sooner than 37 ps after its clock at BC. It is
+left untimed in synthesis and placement, where it is one unbuffered net and
+the ports are timed against an ideal clock, and is timed from the clock tree
+on, so the repairs after the tree buffer and delay the reset tree. The timing
+after routing gives the worst recovery and removal slack of the reset-cleared
+registers and the worst hold path from an input port at both corners, and
+`make pnr` fails a unit whose recovery or removal slack is negative or
+missing. The synchronizer's own output net runs at the top level, outside
+every unit, where `make synth` times its recovery at the slow corner on the
+buffered netlist.
 
 `make pnr` lays out the units that the top instantiates (`PNR_BLOCKS`), with
 the window cache as its control and its ring unit, and `make pnr
@@ -167,53 +188,43 @@ PNR_BLOCKS="$(PNR_INNER_BLOCKS)"` the units inside the analysis unit and the
 motion search, which were laid out alone as well. Only the two flops of the
 reset synchronizer are laid out in no block.
 
-| unit | cells | hold buffers | area | WC setup / hold slack | BC setup / hold slack | routed DRC violations | routed netlist equal to its RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| fme_regfile | 2,036 | 182 | 241 um2 | 1,400.7 / 50.3 ps | 1,939.6 / 37.4 ps | 0 | proved |
-| fme_axi_manager | 9,088 | 1,995 | 1,020 um2 | 2,005.8 / 67.1 ps | 2,226.4 / 37.9 ps | 0 | proved |
-| fme_record_writer | 16,317 | 3,948 | 1,967 um2 | 906.4 / 67.6 ps | 1,685.6 / 37.2 ps | 0 | proved |
-| fme_analysis, whole | 163,887 | 33,385 | 21,890 um2 | 506.6 / 71.8 ps | 1,867.9 / 30.4 ps | 0 | proved |
-| fme_mode_decision (classifier and decision unit) | 81,872 | 12,675 | 14,308 um2 | 1,072.6 / 57.4 ps | 1,865.8 / 29.6 ps | 0 | proved |
-| fme_job, 4 contexts, up to 1920x1080 | 114,730 | 22,388 | 16,073 um2 | 1,250.4 / 59.2 ps | 1,934.3 / 35.0 ps | 0 | proved |
-| fme_source_fetch | 133,646 | 31,185 | 28,858 um2 | 905.4 / 65.3 ps | 1,365.0 / 27.2 ps | 0 | proved |
-| fme_window_control, up to 3840x2160 | 162,748 | 36,177 | 21,873 um2 | 1,121.6 / 35.7 ps | 1,900.0 / 26.5 ps | 0 | proved |
-| fme_window_ring, one of 2, up to 3840 wide | 269,963 | 13,567 | 441,711 um2 | 1,535.1 / 44.9 ps | 1,967.5 / 5.7 ps | 0 | proved |
-| fme_motion, whole, 4 engines, up to 3840 wide | 777,158 | 154,577 | 95,929 um2 | 923.7 / 38.7 ps | 1,742.7 / 28.9 ps | 0 | proved |
-| fme_spatial | 15,784 | 3,173 | 1,922 um2 | 885.1 / 98.5 ps | 1,630.7 / 35.5 ps | 0 | proved |
-| fme_direction | 136,518 | 37,974 | 18,354 um2 | 522.9 / 73.3 ps | 1,390.3 / 27.7 ps | 0 | proved |
-| fme_motion_sad_engine, one of 4 | 53,236 | 10,569 | 6,169 um2 | 1,376.5 / 100.9 ps | 2,118.5 / 35.7 ps | 0 | proved |
-| fme_motion_coarse, 4 engines | 53,861 | 9,713 | 5,905 um2 | 695.8 / 57.9 ps | 1,852.6 / 35.2 ps | 0 | proved |
-| fme_motion_refine, 4 engines | 502,031 | 109,307 | 59,611 um2 | 740.0 / 57.4 ps | 1,712.7 / 25.0 ps | 0 | proved |
-| fme_motion_partition | 129,230 | 39,483 | 15,937 um2 | 782.9 / 63.6 ps | 1,511.7 / 12.6 ps | 0 | proved |
-| fme_motion_mv_line, up to 3840 wide | 12,216 | 3,733 | 2,340 um2 | 2,082.2 / 45.6 ps | 2,219.2 / 18.2 ps | 0 | proved |
+| unit | cells | hold buffers | area | WC setup / hold slack | BC setup / hold slack | WC / BC recovery slack | WC / BC removal slack | worst BC hold from an input port | routed DRC violations | routed netlist equal to its RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| fme_regfile | 2,134 | 279 | 249 um2 | 1,321.7 / 53.3 ps | 1,593.9 / 37.6 ps | 2,150.3 / 2,296.8 ps | 93.1 / 39.8 ps | 37.7 ps | 0 | proved |
+| fme_axi_manager | 10,210 | 3,117 | 1,122 um2 | 1,911.3 / 46.5 ps | 2,183.2 / 26.1 ps | 2,144.4 / 2,291.1 ps | 89.9 / 37.2 ps | 33.2 ps | 0 | proved |
+| fme_record_writer | 17,093 | 4,712 | 2,036 um2 | 948.9 / 92.3 ps | 1,704.8 / 33.9 ps | 2,245.4 / 2,340.4 ps | 92.3 / 33.9 ps | 37.3 ps | 0 | proved |
+| fme_analysis, whole | 166,076 | 35,570 | 22,123 um2 | 513.4 / 89.8 ps | 1,870.7 / 30.8 ps | 1,935.8 / 2,196.0 ps | 147.6 / 55.8 ps | 42.8 ps | 0 | proved |
+| fme_mode_decision (classifier and decision unit) | 87,122 | 17,926 | 14,740 um2 | 1,060.9 / 78.0 ps | 1,849.7 / 32.5 ps | 1,820.3 / 2,140.5 ps | 120.6 / 50.8 ps | 33.6 ps | 0 | proved |
+| fme_job, 4 contexts, up to 1920x1080 | 114,585 | 22,176 | 15,997 um2 | 1,269.1 / 89.0 ps | 1,878.4 / 34.0 ps | 1,386.6 / 1,940.0 ps | 118.2 / 49.5 ps | 39.1 ps | 0 | proved |
+| fme_source_fetch | 133,497 | 31,033 | 28,839 um2 | 910.8 / 82.5 ps | 1,368.6 / 23.5 ps | 1,894.8 / 2,154.5 ps | 92.8 / 41.1 ps | 32.5 ps | 0 | proved |
+| fme_window_control, up to 3840x2160 | 172,731 | 46,075 | 22,786 um2 | 1,056.3 / 85.8 ps | 1,854.6 / 25.0 ps | 1,507.7 / 1,995.7 ps | 122.7 / 43.4 ps | 33.2 ps | 0 | proved |
+| fme_window_ring, one of 2, up to 3840 wide | 271,425 | 15,058 | 441,853 um2 | 620.0 / 26.3 ps | 1,439.4 / 3.4 ps | 620.0 / 1,439.4 ps | 45.3 / 32.0 ps | 15.1 ps | 0 | proved |
+| fme_motion, whole, 4 engines, up to 3840 wide | 786,060 | 163,518 | 96,434 um2 | 855.5 / 40.4 ps | 1,697.5 / 19.2 ps | 1,221.5 / 1,849.9 ps | 114.6 / 53.2 ps | 19.2 ps | 0 | proved |
+| fme_spatial | 15,630 | 3,036 | 1,907 um2 | 868.2 / 100.0 ps | 1,572.4 / 35.7 ps | 2,152.6 / 2,289.6 ps | 121.4 / 53.0 ps | 40.0 ps | 0 | proved |
+| fme_direction | 126,838 | 27,495 | 17,281 um2 | 598.2 / 88.7 ps | 1,378.9 / 31.9 ps | 2,156.9 / 2,285.0 ps | 105.3 / 44.2 ps | 39.2 ps | 0 | proved |
+| fme_motion_sad_engine, one of 4 | 59,540 | 16,848 | 6,816 um2 | 1,371.4 / 90.8 ps | 2,077.7 / 35.0 ps | 2,233.2 / 2,324.7 ps | 118.9 / 47.9 ps | 35.0 ps | 0 | proved |
+| fme_motion_coarse, 4 engines | 62,092 | 17,670 | 6,640 um2 | 717.2 / 79.0 ps | 1,849.4 / 29.9 ps | 2,145.4 / 2,291.8 ps | 98.7 / 40.2 ps | 29.9 ps | 0 | proved |
+| fme_motion_refine, 4 engines | 502,450 | 114,892 | 59,669 um2 | 815.5 / 42.4 ps | 1,751.7 / 26.4 ps | 1,598.2 / 2,032.7 ps | 88.9 / 37.5 ps | 28.0 ps | 0 | proved |
+| fme_motion_partition | 113,923 | 23,597 | 14,537 um2 | 846.5 / 82.0 ps | 1,477.9 / 28.7 ps | 1,741.8 / 2,100.4 ps | 101.7 / 40.7 ps | 32.7 ps | 0 | proved |
+| fme_motion_mv_line, up to 3840 wide | 12,176 | 3,722 | 2,351 um2 | 1,853.4 / 49.1 ps | 2,131.8 / 19.3 ps | 2,271.9 / 2,339.9 ps | 93.5 / 42.1 ps | 20.2 ps | 0 | proved |
 
 Every net of these units is routed, and every proof ran with no unknown value
 taken as any value, with the RAM macros compared at their pins. Hold buffers
 are the cells of the flow's hold repairs in the final netlist, and cells
 include the tap cells, which are 198,996 of the ring unit's on its 1 mm die.
-The clock trees measure, from the earliest to the latest register at WC, 66
-to 76 ps in the register file, 82 to 98 ps in the AXI manager, 120 to 138 ps
-in the record writer, 194 to 273 ps in the analysis unit, 188 to 228 ps in
-the classifier and decision unit, 77 to 296 ps in the job unit, 312 to
-349 ps in the source fetch, 216 to 293 ps in the window cache's control, 673
-to 798 ps in its ring unit, 455 to 526 ps in the motion search, 173 to 204 ps
-in the coarse search and 333 to 391 ps in the refinement. After routing the
-reference register sits up to 26 ps past the middle of the WC tree and within
-7 ps of it at BC.
-
-The units of `PNR_BLOCKS`, the coarse search and the refinement were laid out
-under this SDC. The window units, the motion search, the coarse search, the
-job unit and the record writer were laid out on the released RTL. The other
-runs were made before the window cache was split, and the RTL of those units
-has not changed since, apart from the window's read latencies in the common
-package, which they do not use. The spatial and direction analyzers, SAD
-engine, partition unit and vector line buffer keep their runs under the earlier SDC, which timed every port against
-a virtual clock holding one latency for setup and one for hold. At BC that
-clock took the WC tree's latency for the hold checks of outputs, which
-padded outputs with 150 to 190 ps of hold buffers more than the chip needs.
-None of the later RTL changes touched those units. Against the earlier SDC,
-the hold buffers of the eight units that were laid out under both fell from
-393,061 to 260,335.
+The hold slacks include removal. Every unit was laid out under the present
+SDC on the present RTL. Against the runs before, when every input was assumed
+to hold 60 ps longer, hold buffers grew most where registers load straight
+from input ports (the SAD engine, coarse search, window control and AXI
+manager). The clock trees measure, from the earliest to the latest register
+at WC, 65 to 74 ps in the register file, 82 to 99 ps in the AXI manager, 121
+to 136 ps in the record writer, 194 to 272 ps in the analysis unit, 189 to
+232 ps in the classifier and decision unit, 223 to 254 ps in the job unit,
+312 to 348 ps in the source fetch, 198 to 277 ps in the window cache's
+control, 674 to 794 ps in its ring unit, 455 to 528 ps in the motion search,
+172 to 202 ps in the coarse search and 351 to 418 ps in the refinement.
+After routing the reference register sits from 17 ps before to 28 ps past
+the middle of the WC tree and within 14 ps of it at BC.
 
 The analysis unit, the classifier and decision unit, the window control and
 ring unit, the motion search and the refinement are past the 40,000-cell
@@ -231,16 +242,14 @@ the classifier and decision unit takes a core sized for 38% utilization, a
 router left spacing faults in the channel between its macros and the pin
 placer filled the M5 tracks of one edge. The coarse search, the refinement,
 the window control and the motion search place their pins on the same four
-layers, in cores sized for 22%, 40%, 40% and 40%. The ring unit and the
+layers, in cores sized for 20%, 40%, 40% and 40%. The ring unit and the
 window control take the 5 um halo in cores sized for 40%, because the ring
 unit's 120 fakeram7_2048x39 and 60 fakeram7_256x32 make up 97% of its area.
 The source fetch takes a 6 by 3 um halo in a core sized for 30%. The motion
-search keeps a second hold repair (`HOLD_BUFFER_PERCENT`), with which its
-released RTL was laid out. Under this SDC the refinement no longer needs it,
-because the flow's repair after global routing finishes what its repair
-after the clock tree leaves at its buffer limit, and a run of the motion
-search without it passed on the RTL before its last change (155,003 hold
-buffers against 156,715).
+search is laid out with a second hold repair (`HOLD_BUFFER_PERCENT`). The
+refinement, laid out alone, does not need it, because the flow's repair after
+global routing finishes what its repair after the clock tree leaves at its
+buffer limit.
 
 The window cache is laid out as the two units that `fme_window` connects,
 its control (`fme_window_control`) and its ring unit (`fme_window_ring`),
@@ -263,9 +272,9 @@ source fetch holds each buffer entry in a RAM of its own on
 fakeregfile_64x64.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-of the present RTL (1,040,465 cells and its 484 RAM macros) in the event
-simulator from unknown register values: every record matched the model, and
-every control output was known from reset on.
+of the present RTL (1,105,781 cells and its 484 RAM macros, from `make
+synth`) in the event simulator from unknown register values: every record
+matched the model, and every control output was known from reset on.
 
 ## Release 1.0
 
@@ -281,16 +290,19 @@ BUILD and MAX_SIZE give the contexts, engines and largest picture of the
 build.
 
 Every feature of the requirements is built, and no known issue below is a
-data corruption or a hang. The figures of the measured results were taken
-for this release by the make target named beside each, on the released RTL
-or as the paragraphs under the tables state. Outside CI, `make -C dv perf`,
-`make -C dv timing`, `make synth` and `make gate` passed on the released RTL.
-`make pnr` passed, block by block (`make pnr-block`), on every unit of
-`PNR_BLOCKS`, the window cache as its control and its ring unit among them,
-on the released RTL and under the per-corner port timing, and on every unit
-of `PNR_INNER_BLOCKS`, five of them under the earlier SDC (see Measured
-results). `.ci/run` passed on a clean clone with an empty HOME in 989 s,
-with nothing beside it. The known issues below stand for this release.
+data corruption or a hang. Two targets are missed on loads that the
+measurements include: every context of the large build at once on pictures
+of one to three CTUs, and the true-displacement share on some clips whose
+motion is off the 4-sample grid or near the range limits (Known issues). The
+figures of the measured results were taken by the make target named beside
+each, on the present RTL. Outside CI, `make -C dv perf` passed apart from its
+19 listed known failures, and `make -C dv timing`, `make synth` and `make
+gate` passed, on the present RTL. `make pnr` passed, block by block (`make
+pnr-block`), on every unit of `PNR_BLOCKS` and `PNR_INNER_BLOCKS`, the window
+cache as its control and its ring unit among them, on the present RTL and
+SDC. `.ci/run` passed on a clean clone with an empty HOME in 1,172 s, with
+the motion search's layout running beside it. The known issues below stand
+for this release.
 
 ## Known issues
 
@@ -301,18 +313,17 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   chip-level clock tree and no routed-netlist equivalence proof as a whole.
   The window cache is laid out as its control and its ring unit, so the paths
   between them, each from a register to a register, are timed only against
-  the port budget. The ring unit meets hold at BC by 5.7 ps, the thinnest
+  the port budget. The ring unit meets hold at BC by 3.4 ps, the thinnest
   margin of any unit. The register that the port delays follow is chosen
-  right after the clock tree is built, and after routing it sits up to 26 ps
-  past the middle of the WC tree (analysis unit and motion search).
-- Hold buffers are about a fifth of the largest units' cells (154,577 of the
-  motion search's 777,158 and 109,307 of the refinement's 502,031). Most sit
+  right after the clock tree is built, and after routing it sits up to 28 ps
+  past the middle of the WC tree (window control and analysis unit).
+- Hold buffers are about a fifth of the largest units' cells (163,518 of the
+  motion search's 786,060 and 114,892 of the refinement's 502,450). Most sit
   at registers that load straight from input ports, such as the refinement's
-  patch and source banks, because hold is repaired at BC with a 40 ps margin
-  against a register in the middle of the tree. The spatial and direction
-  analyzers, SAD engine, partition unit and vector line buffer were not laid
-  out again under the per-corner port timing, so their rows still carry the
-  earlier SDC's output padding.
+  patch and source banks and the motion search's token register, because
+  hold is repaired at BC with a 40 ps margin against a register in the
+  middle of the tree, and an input may change 10 ps after that register's
+  clock.
 - The window checker and the AXI manager checker assert that no burst's
   first beat arrives in the cycle after the burst's request transfer, which
   the window's landing queue relies on. Beats of older bursts do arrive in
@@ -330,18 +341,18 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   position during a continuous step-0 stream. Neither was added. The step-0
   clip is covered by `window_step0_narrow` and `window_step0_wide`, and the
   landed position per item by `wide_sustained`.
-- Synthesis timing is an estimate before layout, with margins of 68 ps
-  (large, in the coarse search's pick of the best lane key) and 29 ps (small,
-  in the partition unit's tracker). The estimate moves by tens of
+- Synthesis timing is an estimate before layout, with margins of 34 ps
+  (large, in the partition tracker of the refinement) and 76 ps (small, in
+  the direction analyzer's intra shortlist). The estimate moves by tens of
   picoseconds with changes elsewhere in the design, and its worst path moves
-  between units: before the window cache was split it lay in the coarse
-  search and the direction analyzer, at 20 ps and 87 ps. The worst path of
+  between units: in the run before the window's sequence flags it lay in the
+  coarse search and the partition unit, at 68 ps and 29 ps. The worst path of
   each unit is also timed on the synthesized netlist once the buffer trees
   that synthesis leaves to layout are built, but without wires or a clock
-  tree, so its margins (600 ps and 541 ps) are far wider than the estimate's.
-  Every unit that passes `make pnr` meets setup at WC with at least 506 ps to
+  tree, so its margins (481 ps and 563 ps) are far wider than the estimate's.
+  Every unit that passes `make pnr` meets setup at WC with at least 513 ps to
   spare. `make synth` fails on a negative slack in either. The netlist as
-  written, whose heavy nets have no buffers, misses by up to 25 ns and is not
+  written, whose heavy nets have no buffers, misses by up to 40 ns and is not
   what layout times.
 - The motion search meets its full-range engine budget at the large build
   with no margin (2,406 cycles per CTU against 2,406, `make -C dv/unit/motion
@@ -363,6 +374,42 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   router cannot reach, so the classifier's result store takes 16
   fakeregfile_64x64 in place of 8 larger cells, and the source fetch holds
   each buffer entry in a RAM of its own behind 480 flops that collect a row.
+- With every context of the large build on pictures of one to three CTUs
+  (`perf_contexts_narrow`: 128x64, 64x64, 192x64 and 64x128, two references
+  at range 128x64, AR, AW, W and notify ready in 75% of cycles), the large
+  build sustains 2,847 cycles per CTU against the 2,500 that the interface
+  specification holds for every context at once (`make -C dv perf`, a known
+  failure there). Each ring places the first fill step of every picture at
+  its first row, and that step's gate waits until the head has passed the
+  previous picture's CTU at the item's column plus the reach, clipped to the
+  previous picture's last column. For pictures up to four CTUs wide that is
+  the previous picture's last CTU, so nothing of the next picture is fetched
+  before the motion search has finished the one before, and the first CTU of
+  every picture waits for its decimated and full-resolution windows (224 and
+  311 cycles per CTU of that run). With pictures of several CTU rows and of
+  one row beside them (`perf_contexts_large`) the rate is 2,485.
+- The share of textured blocks at the true displacement falls below 98% on 9
+  of the 22 clips off the 4-sample grid or near the range limits, at both
+  builds (`make -C dv perf`, known failures there): noise at (30,2) on
+  256x128 (236 and 84 of 420 blocks) and on 512x256 (1,668 of 1,860), at
+  (-61,-7) (304 of 360 on one still), at (13,45) (288 of 300 on one still),
+  at (-120,-52) (136 and 144 of 153), and smooth texture at (13,45) (287 of
+  299 on both stills). The records equal the reference model, so the
+  algorithm as specified misses. On noise the coarse best of the 4x4-averaged
+  planes often lies at a window that reaches past the reference's edge,
+  where the repeated edge samples match noise better than any window inside
+  it, and a displacement off the 4-sample grid leaves the true window a
+  correlation of at most a quarter with its decimated match. Near the edges a
+  CTU's coarse SAD is ruled by the parts whose match lies outside the
+  reference, and its spatial predictor comes from a block whose own match
+  lies outside, so no predictor comes within 3 of the true vector. Leaving
+  reference samples outside the picture out of the coarse SAD and comparing
+  candidates by their mean, in a model of the search only, met 98% on some of
+  these clips and lost it on others, so the specification is unchanged.
+- The reset synchronizer's output net, from its second flop to `rst_n` of
+  every unit, is timed for recovery at the slow corner by `make synth`,
+  before layout. Its removal and routed delay are not timed, because the
+  block has no layout of its own.
 - The test-pattern clip `truth_testsrc` (1,920x256, pan (-100,+48)) meets the
   98% true-displacement target by one block (1,346 of 1,372 textured blocks,
   98.10%, `make -C dv perf`). Of the 26 misses, 24 lie on vertical colour-bar
@@ -466,13 +513,10 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
-- `.ci/run` took 989 s on a clean clone with an empty HOME and nothing
-  beside it, and 1,828 s in an earlier run with `make -C dv perf`, `make
-  synth`, `make gate` and two layouts beside it, when coverage had half the
-  cores. `make test`, `make coverage`, `make mutants` and `make formal` run
-  side by side (968 s, 964 s, 955 s and 206 s), so a machine with fewer cores
-  or other load can take it past the half hour. Coverage's analysis build
-  alone takes 735 s under load.
+- `.ci/run` took 1,172 s on a clean clone with an empty HOME and the motion
+  search's layout beside it. `make test`, `make coverage`, `make mutants` and
+  `make formal` run side by side (1,156 s, 1,055 s, 1,120 s and 212 s), so a
+  machine with fewer cores or other load can take it past the half hour.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
 - The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
