@@ -796,3 +796,91 @@ that the design as specified cannot meet, and stand as known issues.
        level by ``make synth``.
      - ``make pnr``, which fails a unit whose recovery or removal slack is
        negative or missing.
+
+Review of the ring placement
+----------------------------
+
+Placing each picture after the previous user of its ring (row 44) changes
+the window's architecture, so the plan of that change was reviewed in the
+same way before it was built. The reviewer saw the requirements and the
+window's plan and worked cases through it by hand. Rows 48 to 52 are the
+faults shown, and each fix was taken into the plan and the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 48
+     - Two 1920x64 pictures at ring bases 0 and 64. A predictor of the
+       second with ``vy = -3`` reads rows -3 to 18, and a clamp to row 0 that
+       kept the constant row base of ring row 0 would read the first
+       picture. The clamp past the last row has the same fault.
+     - high
+     - The read pipelines keep the row bases of the picture's first and
+       last rows for each ring with its base, and the clamps pick those.
+     - window_ring_share and window_ring_cut at both builds, and the window
+       unit run placement.
+   * - 49
+     - The head leaves a picture cut short by an abort and loads the next
+       in the following cycle, while a walker still issues a burst of the
+       cut picture and writes the next picture's base a few cycles later.
+       Bases registered only when the head moves would keep a stale base
+       for the whole picture.
+     - medium
+     - The head's bases are copied from its queue entry in every cycle.
+       The ring's landed position stays clear until the picture's own
+       items land, and the window checker asserts that every read in stage
+       1 uses the base at which its picture was placed.
+     - window_ring_cut at both builds and the window unit runs
+       mixed_errors and placement.
+   * - 50
+     - Three one-row pictures at bases 0, 64 and 128, then a fourth at 192
+       whose step 0 overwrites rows of the first. Had the fourth entered
+       the history when it was loaded, the first would have been dropped
+       while the head still read it.
+     - high as built that way
+     - The overlap marks are taken at load against the pictures before the
+       walker's own, which enters the history only once it is walked to
+       its end. The walker checker asserts that no step-0 burst writes a
+       unit of an active user's rows, from the user's base and height
+       alone.
+     - The window unit run placement (28 pictures, mostly of one CTU row)
+       and window_ring_share.
+   * - 51
+     - A 1080-row picture that ends with DEPENDENCY passes the idle walker
+       and is placed, moving the next free position by 270 units, so the
+       next one-row picture overlaps a picture that is still read and
+       waits for it.
+     - low (rate only)
+     - A picture that does not search the ring's reference, or that the
+       head has left when the walker loads it, moves neither the position
+       nor the history.
+     - window_ring_cut, whose third context switches between two, one and
+       no references.
+   * - 52
+     - Every context on pictures of two CTU rows (64x128): the second
+       picture's step 0 is the whole picture, 32 of the ring's 50 units,
+       and overlaps the first, whose last CTU row reads every one of its
+       rows, so the first CTU of every picture still waits for its windows.
+     - medium
+     - None yet. A release of each ring by the motion search when the last
+       CTU's coarse search or refinement of that reference ends, or a ring
+       of 256 rows and four tiles, would hide the wait.
+     - perf_contexts_rows2 and perf_contexts_rows3 in ``make -C dv perf``,
+       known failures.
+
+The review also worked these cases through without finding a fault: a
+picture taller than the ring over its own rows, where step ``s`` waits on
+row ``s - 1``; later steps over earlier users, whose gate needs the head in
+the walker's own picture; three history entries against a queue of four;
+stale bursts of an abandoned picture, which land in client order before any
+later burst of that ring; the bank of a word, which no base moves because
+the ring of 200 rows is a multiple of 4; one-row pictures on the decimated
+ring at slots 0, 1, 2 and 0; and circular waits on credits, which cannot
+form because a step-0 gate waits only on older pictures whose items were
+all raised before.

@@ -585,10 +585,11 @@ CTU, such as those that end with DEPENDENCY at dispatch, enter the queue and
 leave it at once). Each walker and the co-located reader set a flag in the
 cycle the head leaves their picture, and one that moves on from such a
 picture goes straight to the head's picture. Every kept position (a walker's
-done position, its tags and landed position, the previous user of a ring, a
-co-located entry) is cleared or marked left in the cycle the head leaves its
-picture, and one written for a picture already left, such as the tag of a
-burst taken after the head left, is cleared or marked as it is written. A
+done position, its tags and landed position, the active flags of its
+history of ring users, a co-located entry) is cleared or marked left in the
+cycle the head leaves its picture, and one written for a picture already
+left, such as the tag of a burst taken after the head left, is cleared or
+marked as it is written. A
 number without such a flag therefore always names a queued picture, at or
 after the head, and the window checkers assert this. The beat
 and the ready it met are registered at the port, and the
@@ -632,21 +633,49 @@ full resolution      four rows of one tile     33 at step 0 (rows 0 to
 decimated            one decimated tile        2 at step 0, then 1
 ===================  ========================  ============================
 
+Each walker places a picture in its ring when it loads it. The picture's
+first unit goes to the ring position that follows the last unit of the
+previous picture that used the ring, and the picture then fills the ring in
+order from there, wrapping at its end. Heights are multiples of 8, so every
+base on the full-resolution ring is a whole number of 8-row groups, which the
+walker checker asserts. A picture of one CTU row therefore lands beside the
+one before it, and up to three such pictures share a ring without waiting on
+each other. The position is the picture's ring base, kept per
+queue entry and ring (in 8-row units on the full-resolution ring and in
+tiles on the decimated one) for the read pipelines (see Read pipelines). The
+walker keeps the next free position, which it moves by the picture's whole
+height in units, modulo the ring, in the cycle after it loads the picture.
+A picture that does not search the ring's reference, or that the head has
+already left when the walker loads it, moves neither the position nor the
+history below, because no read of that ring is made for it. A picture
+abandoned while it is walked keeps its move of the position but never enters
+the history.
+
 Before its first burst an item passes a gate that keeps it from overwriting
 ring rows that are still needed. For step ``s > 0`` the gate opens when the
 head has passed the CTU of row ``s - 1`` at the item's column plus the reach
-(three columns full, two decimated), clipped to the last column. Step 0
-waits in the same way on the last CTU row of the previous picture that used
-the ring, with the reach clipped to the last column of that picture, which
-the walker registers when it finishes the picture. An item of a column that
-the previous picture does not have opens at once, because the previous
-picture reads nothing there but samples it replaces by its edge. A picture
-whose head has already moved past it is abandoned, and the walker goes on
-with the head's picture. Step 0's gate also opens in the cycle after the
-head leaves the previous user, when the walker clears that user's active
-flag. A
-decimated item whose source is the predecessor's own output also waits until
-the predecessor has acknowledged that CTU or has ended.
+(three columns full, two decimated), clipped to the last column. The head is
+then in the walker's own picture, so every earlier user of the ring has been
+left. Step 0 can overwrite rows of earlier pictures. Each walker keeps the
+last three pictures that used its ring before the picture it walks, with
+their sequence number, ring base, height in units, first CTU of the last
+row, CTU columns and an active flag, which is cleared in the cycle the head
+leaves the picture. Three are enough because only three pictures can be
+queued ahead of the walker's own. When it loads a picture the walker marks
+the entries whose rows the picture's step 0 overlaps, counting only the
+units that step 0 fills within the picture's height. The picture itself
+enters the history only once the walker has finished it. An item of step 0
+at column ``c`` opens only when every marked entry allows it: the entry is
+no longer active, ``c`` is past its last column, or the head is in that
+picture past the CTU of its last row at ``c`` plus the reach, clipped to its
+last column. An earlier picture reads nothing in a column it does not have,
+because it replaces such samples by its edge. The walker checker asserts
+that no burst of step 0 writes a unit inside the rows of an active entry
+that still needs it, from the entry's base and height alone, without the
+marks. A picture whose head has already moved past it is
+abandoned, and the walker goes on with the head's picture. A decimated item
+whose source is the predecessor's own output also waits until the
+predecessor has acknowledged that CTU or has ended.
 
 Each walker holds credits for its landing buffer (64 beats full resolution,
 two tiles decimated) and raises a burst only when it can pay for all of its
@@ -795,8 +824,20 @@ cycle 3, beside the reads of that cycle. No request port drives logic
 before its register. In cycle 1 the row base or ring row of ``y`` is looked
 up, and the banks whose words lie in the row are found for each clamp of
 ``x``, while the request is compared with the picture, and the compares then
-pick among them. The picture's last row and column, with their row base and
-banks, are registered from the head, one cycle behind it. A head's first
+pick among them. The lookup adds the picture's ring base to ``y`` in units of
+8 rows (full resolution) or tiles (decimated), and the table of ring rows
+takes the sum modulo the ring. Since the ring of 200 rows is a multiple of 4
+rows, a base shifts no word to another bank, and only addresses change. The
+picture's last row and column, with their row base and banks, are
+registered from the head, one cycle behind it. The ring bases of the head's
+picture, with the row bases of its first and last rows that the clamps pick,
+are copied from the head's queue entry in every cycle, not only when the head
+moves, because a walker that still issues a burst of a picture cut short
+writes the next picture's base a few cycles after the head has loaded it.
+That ring's landed position stays clear until the picture's own items land,
+so no ready bit rises on a stale base. The window checker asserts that every
+read in stage 1 uses the base at which the walker placed its picture. The
+table of ring rows covers ``y`` plus the largest base. A head's first
 ready bit follows its load by a cycle, so these registers hold the head's
 picture by the time its first request is read. A read in stage 1 also finds
 them on its own picture after a head move, because the ready bit it met was
@@ -843,6 +884,8 @@ storage                        kind                             size            
 ``colmv_out_q``                flops                            2560               co-located field outputs
 ``u_desc_fifo`` x 2            ``fme_fifo`` (flops)             8 x 21             bursts in flight
 walker tags                    flops                            4 x 4 x 17         landed positions
+walker ring users              flops                            4 x 3 x 35         earlier pictures on each ring
+ring bases                     flops                            4 x 2 x 7          bases of the queued pictures
 bank command registers         flops                            2 x 2 x 20 banks   one command a bank in the control
                                                                                    and one in the ring unit
 read pipeline registers        flops                            cycles 5 to 8      words, span, row and column

@@ -48,6 +48,16 @@ module fme_window_checker
     input logic          [           1:0]                  colmv_entry_valid_q,
     input logic          [           1:0]                  colmv_entry_left_q,
     input seq_t          [           1:0]                  colmv_entry_seq_q,
+    input logic          [ REF_COUNT-1:0]                  full_place,
+    input seq_t          [ REF_COUNT-1:0]                  full_place_seq,
+    input logic          [ REF_COUNT-1:0][5:0]             full_base,
+    input logic          [ REF_COUNT-1:0]                  dec_place,
+    input seq_t          [ REF_COUNT-1:0]                  dec_place_seq,
+    input logic          [ REF_COUNT-1:0][5:0]             dec_base,
+    input logic          [ REF_COUNT-1:0][4:0]             full_read_base,
+    input logic          [ REF_COUNT-1:0][1:0]             dec_read_base,
+    input logic                                            full_req_ref,
+    input logic                                            dec_req_ref,
     input logic                                            full_req_valid_q,
     input logic                                            full_req_ready_q,
     input logic                                            dec_req_valid_q,
@@ -174,6 +184,44 @@ module fme_window_checker
       end
     end
   end
+
+  // ring bases of the queued pictures, as the walkers placed them
+  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][5:0] placed_full_q;
+  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][5:0] placed_dec_q;
+  logic [QUEUE_INDEX_W-1:0] head_entry_last_q;
+  logic [REF_COUNT-1:0] head_ref_use_last_q;
+  logic full_base_ok;
+  logic dec_base_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_full_q <= '0;
+      placed_dec_q <= '0;
+      head_entry_last_q <= '0;
+      head_ref_use_last_q <= '0;
+    end else begin
+      head_entry_last_q <= head_seq_q[QUEUE_INDEX_W-1:0];
+      head_ref_use_last_q <= head_ref_use_q;
+      for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+        if (full_place[ref_index]) begin
+          placed_full_q[full_place_seq[ref_index][QUEUE_INDEX_W-1:0]][ref_index] <=
+              full_base[ref_index];
+        end
+        if (dec_place[ref_index]) begin
+          placed_dec_q[dec_place_seq[ref_index][QUEUE_INDEX_W-1:0]][ref_index] <=
+              dec_base[ref_index];
+        end
+      end
+    end
+  end
+
+  // the read pipelines register the head's bases a cycle behind the head
+  assign full_base_ok = !head_ref_use_last_q[full_req_ref] ||
+      (6'({full_read_base[full_req_ref], 1'b0}) ==
+       placed_full_q[head_entry_last_q][full_req_ref]);
+  assign dec_base_ok = !head_ref_use_last_q[dec_req_ref] ||
+      (6'(dec_read_base[dec_req_ref]) ==
+       placed_dec_q[head_entry_last_q][dec_req_ref]);
 
   // own count of bursts and beats on each client
   always_ff @(posedge clk or negedge rst_n) begin
@@ -314,6 +362,18 @@ module fme_window_checker
                    |-> $past(head_loaded_q) && ($past(head_seq_q) == $past(head_seq_q, 2)))
   else $error("window: read in stage 1 after the head left its picture");
 
+  // A read in stage 1 finds its ring at the base its picture was placed at, in 8-row groups
+  // on the full-resolution ring and in tiles on the decimated one.
+  window_full_read_base_a :
+  assert property (full_req_valid_q && full_req_ready_q |-> full_base_ok)
+  else $error("window: full-resolution read of reference %0d at ring base %0d", full_req_ref,
+              {full_read_base[full_req_ref], 1'b0});
+
+  window_dec_read_base_a :
+  assert property (dec_req_valid_q && dec_req_ready_q |-> dec_base_ok)
+  else $error("window: decimated read of reference %0d at ring base %0d", dec_req_ref,
+              dec_read_base[dec_req_ref]);
+
   window_dec_read_ready_a :
   assert property (me_win_dec_req_valid |-> win_me_coarse_ready[me_win_dec_req.ref_sel])
   else $error("window: decimated read before the window is resident");
@@ -440,6 +500,16 @@ bind fme_window_control fme_window_checker u_fme_window_checker (
     .colmv_entry_valid_q(u_colmv.entry_valid_q),
     .colmv_entry_left_q(u_colmv.entry_left_q),
     .colmv_entry_seq_q({u_colmv.entry_tag_q[1].seq, u_colmv.entry_tag_q[0].seq}),
+    .full_place(full_place),
+    .full_place_seq(full_place_seq),
+    .full_base(full_base),
+    .dec_place(dec_place),
+    .dec_place_seq(dec_place_seq),
+    .dec_base(dec_base),
+    .full_read_base(u_full_read.base_q),
+    .dec_read_base(u_dec_read.base_q),
+    .full_req_ref(full_req_q.ref_sel),
+    .dec_req_ref(dec_req_q.ref_sel),
     .full_req_valid_q(full_req_valid_q),
     .full_req_ready_q(full_req_ready_q),
     .dec_req_valid_q(dec_req_valid_q),

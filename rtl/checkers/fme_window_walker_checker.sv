@@ -3,13 +3,27 @@ module fme_window_walker_checker
   import fme_pkg::*;
   import fme_window_pkg::*;
 #(
-    parameter int TAG_DEPTH = 4
+    parameter int TAG_DEPTH  = 4,
+    parameter int RING_USERS = 3,
+    parameter int RING_UNITS = 50,
+    parameter int GATE_REACH = 3
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  decimated,
-    input logic                                  prev_active,
-    input logic                                  prev_cols_zero,
+    input logic      [         RING_USERS-1:0]   user_active,
+    input seq_t      [         RING_USERS-1:0]   user_seq,
+    input logic      [         RING_USERS-1:0][5:0] user_base,
+    input logic      [         RING_USERS-1:0][5:0] user_units,
+    input logic      [         RING_USERS-1:0][CTU_COUNT_W-1:0] user_row_start,
+    input logic      [         RING_USERS-1:0][CTU_COORD_W-1:0] user_cols,
+    input logic                                  walk_raise,
+    input logic                                  walk_first_step,
+    input logic      [                    5:0]   walk_pos,
+    input logic      [        CTU_COORD_W-1:0]   walk_col,
+    input logic      [        CTU_COUNT_W-1:0]   head_idx,
+    input logic                                  walk_place,
+    input logic      [                    5:0]   walk_base,
     input logic                                  walk_req_valid,
     input logic      [                    2:0]   walk_burst_words,
     input logic      [        CTU_COORD_W-1:0]   walk_burst_col,
@@ -18,7 +32,6 @@ module fme_window_walker_checker
     input seq_t                                  tail_seq,
     input logic                                  walk_left,
     input seq_t                                  walk_seq,
-    input seq_t                                  prev_seq,
     // positions are watched for their picture only
     /* verilator lint_off UNUSEDSIGNAL */
     input fill_pos_t                             done_pos,
@@ -53,10 +66,50 @@ module fme_window_walker_checker
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // a previous picture still using the ring covers at least one column
-  walker_prev_columns_a :
-  assert property (prev_active |-> !prev_cols_zero)
-  else $error("window walker: previous picture active with no columns");
+  // ring users still active cover at least one column
+  for (genvar user = 0; user < RING_USERS; user++) begin : g_user
+    walker_user_columns_a :
+    assert property (user_active[user] |-> user_cols[user] != '0)
+    else $error("window walker: ring user %0d active with no columns", user);
+
+    walker_user_queued_a :
+    assert property (user_active[user] |-> queued(user_seq[user], head_seq, tail_seq))
+    else $error("window walker: ring user %0d of picture %0d active but not queued", user,
+                user_seq[user]);
+  end
+
+  // a base inside the ring, even on the full-resolution ring
+  walker_base_a :
+  assert property (walk_place |-> int'(walk_base) < RING_UNITS && (decimated || !walk_base[0]))
+  else $error("window walker: picture placed at ring unit %0d", walk_base);
+
+  // Every burst of step 0 writes a unit that no active user still needs. The unit lies in a
+  // user's rows when its distance from the user's base is below the user's height, and
+  // the user then needs it until the head has passed the column's reach in its last row.
+  logic step0_safe;
+
+  always_comb begin
+    step0_safe = 1'b1;
+    for (int user = 0; user < RING_USERS; user++) begin
+      int distance;
+      int reach;
+      distance = (int'(walk_pos) - int'(user_base[user]) + RING_UNITS) % RING_UNITS;
+      reach = int'(walk_col) + GATE_REACH;
+      if (reach > int'(user_cols[user]) - 1) begin
+        reach = int'(user_cols[user]) - 1;
+      end
+      if (user_active[user] && distance < int'(user_units[user]) &&
+          int'(walk_col) < int'(user_cols[user]) &&
+          !(head_seq == user_seq[user] && int'(head_idx) > int'(user_row_start[user]) + reach)) begin
+        step0_safe = 1'b0;
+      end
+    end
+  end
+
+  walker_step0_unit_free_a :
+  assert property (walk_raise && walk_first_step |-> step0_safe)
+  else $error("window walker: step 0 burst at ring unit %0d, column %0d, still needed", walk_pos,
+              walk_col);
 
   // luma words of the burst's column that lie inside the picture, at most one CTU wide
   int column_words;
@@ -69,7 +122,7 @@ module fme_window_walker_checker
   end
 
   // Sequence numbers are ordered only inside the queue. A walker whose picture the head
-  // has not left is on a queued picture or waits at the tail, and a previous user still
+  // has not left is on a queued picture or waits at the tail, and a ring user still
   // active, a done position, a tag and the landed position name a queued picture while
   // they are valid. So none of them lags the head, by half the sequence range or at all.
   walker_seq_queued_a :
@@ -81,10 +134,6 @@ module fme_window_walker_checker
         head_seq,
         tail_seq
     );
-
-  walker_prev_queued_a :
-  assert property (prev_active |-> queued(prev_seq, head_seq, tail_seq))
-  else $error("window walker: previous user %0d active but not queued", prev_seq);
 
   walker_done_queued_a :
   assert property (done_pos.valid |-> queued(done_pos.seq, head_seq, tail_seq))
@@ -124,13 +173,27 @@ module fme_window_walker_checker
 endmodule
 
 bind fme_window_walker fme_window_walker_checker #(
-    .TAG_DEPTH(TAG_DEPTH)
+    .TAG_DEPTH (TAG_DEPTH),
+    .RING_USERS(RING_USERS),
+    .RING_UNITS(RING_UNITS),
+    .GATE_REACH(GATE_REACH)
 ) u_fme_window_walker_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .decimated       (DECIMATED),
-    .prev_active     (prev_active_q),
-    .prev_cols_zero  (prev_cols_q == '0),
+    .user_active     (user_active_q),
+    .user_seq        (user_seq_q),
+    .user_base       (user_base_q),
+    .user_units      (user_units_q),
+    .user_row_start  (user_row_start_q),
+    .user_cols       (user_cols_q),
+    .walk_raise      (walk_raise),
+    .walk_first_step (walk_first_step_q),
+    .walk_pos        (walk_pos_q),
+    .walk_col        (walk_col_q),
+    .head_idx        (head_idx),
+    .walk_place      (walk_place),
+    .walk_base       (walk_base_q),
     .walk_req_valid  (walk_req_valid_q),
     .walk_burst_words(walk_burst_q.words),
     .walk_burst_col  (walk_burst_q.col),
@@ -139,7 +202,6 @@ bind fme_window_walker fme_window_walker_checker #(
     .tail_seq        (tail_seq),
     .walk_left       (walk_left_q),
     .walk_seq        (walk_seq_q),
-    .prev_seq        (prev_seq_q),
     .done_pos        (done_pos_q),
     .tags            (tag_q),
     .landed          (landed_q)

@@ -222,6 +222,14 @@ module fme_window_control
   logic [REF_COUNT-1:0] dec_item_landed;
   logic [REF_COUNT-1:0] dec_read_hold;
   fill_pos_t [REF_COUNT-1:0] dec_landed;
+  logic [REF_COUNT-1:0] full_place;
+  seq_t [REF_COUNT-1:0] full_place_seq;
+  logic [REF_COUNT-1:0][5:0] full_base;
+  logic [REF_COUNT-1:0] dec_place;
+  seq_t [REF_COUNT-1:0] dec_place_seq;
+  logic [REF_COUNT-1:0][5:0] dec_base;
+  logic [REF_COUNT-1:0][4:0] head_full_base;
+  logic [REF_COUNT-1:0][1:0] head_dec_base;
 
   for (genvar ref_index = 0; ref_index < REF_COUNT; ref_index++) begin : g_walk
     fme_window_walker #(
@@ -247,7 +255,10 @@ module fme_window_control
         .walk_burst(full_walk_burst[ref_index]),
         .walk_credit_release(full_release[ref_index]),
         .walk_item_landed(full_item_landed[ref_index]),
-        .walk_landed(full_landed[ref_index])
+        .walk_landed(full_landed[ref_index]),
+        .walk_place(full_place[ref_index]),
+        .walk_place_seq(full_place_seq[ref_index]),
+        .walk_base(full_base[ref_index])
     );
 
     fme_window_walker #(
@@ -273,9 +284,39 @@ module fme_window_control
         .walk_burst(dec_walk_burst[ref_index]),
         .walk_credit_release({1'b0, dec_tile_written[ref_index]}),
         .walk_item_landed(dec_item_landed[ref_index]),
-        .walk_landed(dec_landed[ref_index])
+        .walk_landed(dec_landed[ref_index]),
+        .walk_place(dec_place[ref_index]),
+        .walk_place_seq(dec_place_seq[ref_index]),
+        .walk_base(dec_base[ref_index])
     );
   end
+
+  // ring bases of the queued pictures
+  // A walker places its picture long before the head's first ready bit for that ring, so
+  // the read pipelines can register the head's bases one cycle behind the head.
+  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][4:0] queue_full_base_q;
+  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][1:0] queue_dec_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_full_base_q <= '0;
+      queue_dec_base_q  <= '0;
+    end else begin
+      for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+        if (full_place[ref_index]) begin
+          queue_full_base_q[full_place_seq[ref_index][QUEUE_INDEX_W-1:0]][ref_index] <=
+              full_base[ref_index][5:1];
+        end
+        if (dec_place[ref_index]) begin
+          queue_dec_base_q[dec_place_seq[ref_index][QUEUE_INDEX_W-1:0]][ref_index] <=
+              dec_base[ref_index][1:0];
+        end
+      end
+    end
+  end
+
+  assign head_full_base = queue_full_base_q[head_seq_q[QUEUE_INDEX_W-1:0]];
+  assign head_dec_base  = queue_dec_base_q[head_seq_q[QUEUE_INDEX_W-1:0]];
 
   // co-located field
   logic colmv_beat_valid;
@@ -495,6 +536,7 @@ module fme_window_control
       .rst_n(rst_n),
       .pic_width(head_width_q),
       .pic_height(head_height_q),
+      .pic_base(head_full_base),
       .me_win_full_req_valid(full_req_valid_q && full_req_ready_q),
       .me_win_full_req(full_req_q),
       .read_en(full_read_en),
@@ -510,6 +552,7 @@ module fme_window_control
       .rst_n(rst_n),
       .pic_width(head_width_q),
       .pic_height(head_height_q),
+      .pic_base(head_dec_base),
       .me_win_dec_req_valid(dec_req_valid_q && dec_req_ready_q),
       .me_win_dec_req(dec_req_q),
       .read_en(dec_read_en),

@@ -6,6 +6,7 @@ module fme_window_dec_read
     input  logic                                            rst_n,
     input  logic            [ PIC_DIM_W-1:0]                pic_width,
     input  logic            [ PIC_DIM_W-1:0]                pic_height,
+    input  logic            [ REF_COUNT-1:0][1:0]           pic_base,
     input  logic                                            me_win_dec_req_valid,
     input  win_dec_req_t                                    me_win_dec_req,
     output logic            [ REF_COUNT-1:0][DEC_BANKS-1:0] read_en,
@@ -20,12 +21,16 @@ module fme_window_dec_read
   localparam int D_W = PIC_DIM_W - 1;
   localparam int SPAN_ROWS = DEC_READ_GROUPS * DEC_GROUP_ROWS;
 
-  typedef logic [63:0][1:0] slot_table_t;
+  // tile rows of a picture, and of a ring base added to one
+  localparam int TILE_ROW_W = D_W - 5;
+  localparam int TABLE_ROWS = 2 ** TILE_ROW_W + DEC_TILE_SLOTS;
+
+  typedef logic [TABLE_ROWS-1:0][1:0] slot_table_t;
 
   // tile row modulo the three ring slots
   function automatic slot_table_t build_slot_table();
     slot_table_t table_value;
-    for (int i = 0; i < 64; i++) begin
+    for (int i = 0; i < TABLE_ROWS; i++) begin
       table_value[i] = 2'(i % DEC_TILE_SLOTS);
     end
     return table_value;
@@ -36,18 +41,26 @@ module fme_window_dec_read
   // picture edges, a cycle behind the head, which is loaded well before its first read
   logic signed [D_W-1:0] last_col_q;
   logic signed [D_W-1:0] last_row_q;
-  logic [5:0] last_ring_row_q;
+  logic [REF_COUNT-1:0][1:0] base_q;
+  logic [REF_COUNT-1:0][5:0] last_ring_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_col_q <= '0;
       last_row_q <= '0;
+      base_q <= '0;
       last_ring_row_q <= '0;
     end else begin
       last_col_q <= D_W'(pic_width >> 2) - 1'b1;
       last_row_q <= D_W'(pic_height >> 2) - 1'b1;
-      last_ring_row_q <= {SLOT_TABLE[(D_W - 1)'((pic_height >> 2) - 1'b1) >> 4],
-                          4'((pic_height >> 2) - 1'b1)};
+      base_q <= pic_base;
+      for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+        last_ring_row_q[ref_index] <= {
+          SLOT_TABLE[(TILE_ROW_W + 1)'((D_W - 1)'((pic_height >> 2) - 1'b1) >> 4) +
+                     (TILE_ROW_W + 1)'(pic_base[ref_index])],
+          4'((pic_height >> 2) - 1'b1)
+        };
+      end
     end
   end
 
@@ -69,7 +82,8 @@ module fme_window_dec_read
   assign req_x = me_win_dec_req.x;
   assign req_y = me_win_dec_req.y;
 
-  // the ring row of y is looked up while y is compared with the picture
+  // The ring row of y is looked up while y is compared with the picture. The ring base is
+  // added to the tile row before the table, on registers alone.
   always_comb begin
     s1_valid = me_win_dec_req_valid;
     s1_ref = me_win_dec_req.ref_sel;
@@ -80,13 +94,16 @@ module fme_window_dec_read
       s1_col = last_col_q[D_W-2:0];
     end
     req_y_clamped = req_y[D_W-2:0];
-    req_ring_row = {SLOT_TABLE[req_y[D_W-2:4]], req_y[3:0]};
+    req_ring_row = {
+      SLOT_TABLE[(TILE_ROW_W + 1)'(req_y[D_W-2:4]) + (TILE_ROW_W + 1)'(base_q[s1_ref])],
+      req_y[3:0]
+    };
     if (req_y < 0) begin
       req_y_clamped = '0;
-      req_ring_row  = '0;
+      req_ring_row  = {base_q[s1_ref], 4'd0};
     end else if (req_y > last_row_q) begin
       req_y_clamped = last_row_q[D_W-2:0];
-      req_ring_row  = last_ring_row_q;
+      req_ring_row  = last_ring_row_q[s1_ref];
     end
     req_below = D_W'(last_row_q) - D_W'(req_y_clamped);
     s1_group = req_ring_row[5:2];

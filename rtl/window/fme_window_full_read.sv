@@ -8,6 +8,7 @@ module fme_window_full_read
     input  logic                                            rst_n,
     input  logic          [ PIC_DIM_W-1:0]                  pic_width,
     input  logic          [ PIC_DIM_W-1:0]                  pic_height,
+    input  logic          [ REF_COUNT-1:0][4:0]             pic_base,
     input  logic                                            me_win_full_req_valid,
     input  win_full_req_t                                   me_win_full_req,
     output logic          [ REF_COUNT-1:0][ FULL_BANKS-1:0] read_en,
@@ -23,13 +24,19 @@ module fme_window_full_read
   localparam int X_W = PIC_DIM_W + 1;
   localparam int SPAN_SAMPLES = FULL_READ_WORDS * WORD_SAMPLES;
 
-  typedef logic [511:0][FULL_ADDR_W-1:0] row_table_t;
+  // 8-row groups of a picture row, and of a ring base added to it
+  localparam int GROUP_W = PIC_DIM_W - 3;
+  localparam int RING_GROUPS = FULL_RING_ROWS / 8;
+  localparam int BASE_W = 5;
+  localparam int TABLE_ROWS = 2 ** (GROUP_W + 1);
 
-  // bank address of the first word of ring row 8 i, for rows below 4096
+  typedef logic [TABLE_ROWS-1:0][FULL_ADDR_W-1:0] row_table_t;
+
+  // bank address of the first word of ring row 8 i, for any group plus a base
   function automatic row_table_t build_row_table();
     row_table_t table_value;
-    for (int i = 0; i < 512; i++) begin
-      table_value[i] = FULL_ADDR_W'((i % (FULL_RING_ROWS / 8)) * 8 * BANK_WORDS);
+    for (int i = 0; i < TABLE_ROWS; i++) begin
+      table_value[i] = FULL_ADDR_W'((i % RING_GROUPS) * 8 * BANK_WORDS);
     end
     return table_value;
   endfunction
@@ -51,7 +58,9 @@ module fme_window_full_read
   // picture edges, a cycle behind the head, which is loaded well before its first read
   logic signed [X_W-1:0] last_col_q;
   logic signed [X_W-1:0] last_row_q;
-  logic [FULL_ADDR_W-1:0] last_row_base_q;
+  logic [REF_COUNT-1:0][BASE_W-1:0] base_q;
+  logic [REF_COUNT-1:0][FULL_ADDR_W-1:0] first_row_base_q;
+  logic [REF_COUNT-1:0][FULL_ADDR_W-1:0] last_row_base_q;
   logic [1:0] last_row_low_q;
   logic [FULL_BANKS-1:0] last_col_fits_q;
   logic signed [X_W-1:0] last_col;
@@ -62,6 +71,8 @@ module fme_window_full_read
     if (!rst_n) begin
       last_col_q <= '0;
       last_row_q <= '0;
+      base_q <= '0;
+      first_row_base_q <= '0;
       last_row_base_q <= '0;
       last_row_low_q <= '0;
       last_col_fits_q <= '0;
@@ -69,8 +80,13 @@ module fme_window_full_read
       last_col_q <= last_col;
       last_col_fits_q <= slots_in_row(last_col[X_W-1:4]);
       last_row_q <= X_W'(pic_height) - 1'b1;
-      last_row_base_q <= ROW_TABLE[PIC_DIM_W'(pic_height - 1'b1) >> 3] +
-          FULL_ADDR_W'(3'(pic_height - 1'b1)) * FULL_ADDR_W'(BANK_WORDS);
+      base_q <= pic_base;
+      for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
+        first_row_base_q[ref_index] <= ROW_TABLE[pic_base[ref_index]];
+        last_row_base_q[ref_index] <= ROW_TABLE[(GROUP_W + 1)'(PIC_DIM_W'(pic_height - 1'b1) >> 3) +
+            (GROUP_W + 1)'(pic_base[ref_index])] +
+            FULL_ADDR_W'(3'(pic_height - 1'b1)) * FULL_ADDR_W'(BANK_WORDS);
+      end
       last_row_low_q <= 2'(pic_height - 1'b1);
     end
   end
@@ -88,6 +104,7 @@ module fme_window_full_read
 
   logic signed [X_W-1:0] req_x;
   logic signed [X_W-1:0] req_y;
+  logic [GROUP_W:0] req_group;
   logic [FULL_ADDR_W-1:0] req_row_base;
 
   // fields a read carries past stage 1
@@ -117,11 +134,14 @@ module fme_window_full_read
   full_meta_t meta_q[META_STAGES];
 
   // The row base of y is looked up while y is compared with the picture, and the
-  // clamp then picks it, zero or the last row's base, to keep the table off the
-  // compare's path.
+  // clamp then picks it, the first or the last row's base, to keep the table off the
+  // compare's path. The ring base is added to the group of y before the table, on
+  // registers alone.
   assign req_x = me_win_full_req.x;
   assign req_y = me_win_full_req.y;
-  assign req_row_base = ROW_TABLE[req_y[PIC_DIM_W-1:3]] +
+  assign req_group = (GROUP_W + 1)'(req_y[PIC_DIM_W-1:3]) +
+      (GROUP_W + 1)'(base_q[me_win_full_req.ref_sel]);
+  assign req_row_base = ROW_TABLE[req_group] +
       FULL_ADDR_W'(req_y[2:0]) * FULL_ADDR_W'(BANK_WORDS);
 
   // The slots in the row are found for each clamp of x beside the compares, which then
@@ -145,10 +165,10 @@ module fme_window_full_read
     s1_row_base = req_row_base;
     if (req_y < 0) begin
       s1_row_low  = '0;
-      s1_row_base = '0;
+      s1_row_base = first_row_base_q[s1_ref];
     end else if (req_y > last_row_q) begin
       s1_row_low  = last_row_low_q;
-      s1_row_base = last_row_base_q;
+      s1_row_base = last_row_base_q[s1_ref];
     end
     s1_last_col = last_col_q[PIC_DIM_W-1:0];
   end

@@ -25,7 +25,10 @@ module fme_window_walker
     output fill_burst_t                               walk_burst,
     input  logic        [            1:0]             walk_credit_release,
     input  logic                                      walk_item_landed,
-    output fill_pos_t                                 walk_landed
+    output fill_pos_t                                 walk_landed,
+    output logic                                      walk_place,
+    output seq_t                                      walk_place_seq,
+    output logic        [            5:0]             walk_base
 );
 
   // unit: four rows of a luma tile, or one decimated tile row
@@ -36,6 +39,7 @@ module fme_window_walker
   localparam int COL_SHIFT = DECIMATED ? 9 : 13;
   localparam int UNIT_W = 10;
   localparam int TAG_DEPTH = 4;
+  localparam int RING_USERS = 3;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -85,9 +89,9 @@ module fme_window_walker
   axi_addr_t walk_step_inc_q;
   logic [CTU_COUNT_W-1:0] walk_step_index_q;
   logic [CTU_COUNT_W-1:0] walk_gate_base_q;
-  logic [CTU_COUNT_W-1:0] walk_gate_thresh_q;
-  seq_t walk_gate_seq_q;
-  logic walk_gate_free_q;
+  logic [RING_USERS-1:0][CTU_COUNT_W-1:0] walk_gate_thresh_q;
+  seq_t [RING_USERS-1:0] walk_gate_seq_q;
+  logic [RING_USERS-1:0] walk_gate_free_q;
   logic [2:0] walk_words_q;
 
   // burst
@@ -100,11 +104,22 @@ module fme_window_walker
   rd_req_t walk_req_q;
   fill_burst_t walk_burst_q;
 
-  // previous picture that used this ring
-  logic prev_active_q;
-  seq_t prev_seq_q;
-  logic [CTU_COUNT_W-1:0] prev_row_start_q;
-  coord_t prev_cols_q;
+  // ring placement
+  logic [5:0] walk_free_q;
+  logic [5:0] walk_base_q;
+  logic [5:0] walk_first_units;
+  logic [UNIT_W:0] walk_free_sum;
+
+  // earlier pictures that used this ring, newest first
+  logic [RING_USERS-1:0] user_active_q;
+  seq_t [RING_USERS-1:0] user_seq_q;
+  logic [RING_USERS-1:0][5:0] user_base_q;
+  logic [RING_USERS-1:0][5:0] user_units_q;
+  logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_row_start_q;
+  coord_t [RING_USERS-1:0] user_cols_q;
+  logic [RING_USERS-1:0] user_mark_q;
+  logic [RING_USERS-1:0] user_leaving;
+  logic walk_push;
 
   // credits and landing
   logic [CreditWidth-1:0] credit_q;
@@ -121,7 +136,6 @@ module fme_window_walker
   logic walk_behind;
   logic walk_leaving;
   seq_t walk_seq_next;
-  logic walk_gate_left;
   logic walk_gate_open;
   logic walk_dep_ok;
   logic walk_credit_ok;
@@ -130,7 +144,7 @@ module fme_window_walker
   logic walk_abandon;
   logic [CTU_COUNT_W-1:0] walk_tile_index;
   logic [CTU_COUNT_W-1:0] walk_reach_col;
-  logic [CTU_COUNT_W-1:0] prev_reach_col;
+  logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_reach_col;
   axi_addr_t walk_item_addr;
   logic [ROW_WORDS_W-1:0] walk_words_left;
   logic [6:0] walk_step_pos_sum;
@@ -154,11 +168,20 @@ module fme_window_walker
       walk_dep_state.ended || (walk_dep_state.ctus_acked > walk_tile_index);
 
   // fill gate
-  // The gate's picture has been left once the head leaves the previous user (step 0)
-  // or the walker's own picture (later steps), so no sequence numbers are ordered here.
-  assign walk_gate_left = walk_first_step_q ? !prev_active_q : walk_behind;
-  assign walk_gate_open = walk_gate_free_q || walk_gate_left ||
-      ((head_seq == walk_gate_seq_q) && (head_idx > walk_gate_thresh_q));
+  // Step 0 waits on every marked ring user, later steps on the walker's own picture in
+  // entry 0. A user has been left once its active flag clears, and the walker's picture
+  // once it is behind, so no sequence numbers are ordered here.
+  always_comb begin
+    walk_gate_open = 1'b1;
+    for (int user = 0; user < RING_USERS; user++) begin
+      logic left;
+      left = walk_first_step_q ? !user_active_q[user] : walk_behind;
+      if (!walk_gate_free_q[user] && !left && !((head_seq == walk_gate_seq_q[user]) &&
+                                                (head_idx > walk_gate_thresh_q[user]))) begin
+        walk_gate_open = 1'b0;
+      end
+    end
+  end
 
   assign walk_raise = (walk_state_q == WALK_BURST) && !walk_req_valid_q && !walk_behind &&
       walk_credit_ok && walk_dep_ok;
@@ -169,11 +192,29 @@ module fme_window_walker
     if (walk_reach_col > CTU_COUNT_W'(walk_cols_q) - 1'b1) begin
       walk_reach_col = CTU_COUNT_W'(walk_cols_q) - 1'b1;
     end
-    prev_reach_col = CTU_COUNT_W'(walk_col_q) + CTU_COUNT_W'(GATE_REACH);
-    if (prev_reach_col > CTU_COUNT_W'(prev_cols_q) - 1'b1) begin
-      prev_reach_col = CTU_COUNT_W'(prev_cols_q) - 1'b1;
+    for (int user = 0; user < RING_USERS; user++) begin
+      user_reach_col[user] = CTU_COUNT_W'(walk_col_q) + CTU_COUNT_W'(GATE_REACH);
+      if (user_reach_col[user] > CTU_COUNT_W'(user_cols_q[user]) - 1'b1) begin
+        user_reach_col[user] = CTU_COUNT_W'(user_cols_q[user]) - 1'b1;
+      end
     end
   end
+
+  assign walk_free_sum = (UNIT_W + 1)'(walk_base_q) + (UNIT_W + 1)'(walk_unit_limit_q);
+  assign walk_first_units = (walk_unit_limit_q < UNIT_W'(UNIT_FIRST_END)) ?
+      6'(walk_unit_limit_q) : 6'(UNIT_FIRST_END);
+
+  // ring units from a to b, modulo the ring
+  function automatic logic [5:0] ring_distance(logic [5:0] a, logic [5:0] b);
+    return (b >= a) ? b - a : b + 6'(RING_UNITS) - a;
+  endfunction
+
+  // a user whose rows step 0 of the new picture overwrites
+  function automatic logic ring_overlap(logic [5:0] user_base, logic [5:0] user_units,
+                                        logic [5:0] base, logic [5:0] units);
+    return (ring_distance(user_base, base) < user_units) ||
+        (ring_distance(base, user_base) < units);
+  endfunction
 
   // Burst addresses take two cycles. The first burst of an item is computed while
   // the item waits at its gate, and each later one is a single step from the one before,
@@ -224,7 +265,7 @@ module fme_window_walker
       walk_gate_base_q <= '0;
       walk_gate_thresh_q <= '0;
       walk_gate_seq_q <= '0;
-      walk_gate_free_q <= 1'b0;
+      walk_gate_free_q <= '0;
       walk_words_q <= '0;
       walk_unit_q <= '0;
       walk_unit_end_q <= '0;
@@ -234,16 +275,11 @@ module fme_window_walker
       walk_req_valid_q <= 1'b0;
       walk_req_q <= '0;
       walk_burst_q <= '0;
-      prev_active_q <= 1'b0;
-      prev_seq_q <= '0;
-      prev_row_start_q <= '0;
-      prev_cols_q <= '0;
+      walk_free_q <= '0;
+      walk_base_q <= '0;
+      user_mark_q <= '0;
       done_pos_q <= '0;
     end else begin
-      // the head has left the previous user, so its columns are free
-      if (head_leave && (head_leave_seq == prev_seq_q)) begin
-        prev_active_q <= 1'b0;
-      end
       // Each move below to walk_seq_next also sets the flag of the new picture. Only the
       // head's picture can be left in that cycle, and head_leave_seq is the head's.
       walk_left_q <= walk_left_q || walk_leaving;
@@ -279,7 +315,8 @@ module fme_window_walker
           walk_last_col_q <= (walk_cfg.ctu_cols == coord_t'(1));
           walk_step_first_q <= '0;
           walk_step_end_q <= UNIT_W'(UNIT_FIRST_END);
-          walk_step_pos_q <= '0;
+          walk_step_pos_q <= walk_free_q;
+          walk_base_q <= walk_free_q;
           walk_pic_addr_q <= DECIMATED ? walk_cfg.ref_dec_addr[REF_INDEX] :
               walk_cfg.ref_luma_addr[REF_INDEX];
           walk_step_inc_q <= axi_addr_t'(walk_cfg.ctu_cols) << (COL_SHIFT + 1);
@@ -298,6 +335,12 @@ module fme_window_walker
         // the step address counter loads from its own register, not from the slot table
         WALK_START: begin
           walk_step_addr_q <= walk_pic_addr_q;
+          walk_free_q <= 6'(walk_free_sum % (UNIT_W + 1)'(RING_UNITS));
+          for (int user = 0; user < RING_USERS; user++) begin
+            user_mark_q[user] <= ring_overlap(
+                user_base_q[user], user_units_q[user], walk_base_q, walk_first_units
+            );
+          end
           walk_state_q <= WALK_ITEM;
         end
 
@@ -310,13 +353,17 @@ module fme_window_walker
           walk_words_q <= (walk_words_left > ROW_WORDS_W'(CTU_WORDS)) ? 3'(CTU_WORDS) :
               walk_words_left[2:0];
           if (walk_first_step_q) begin
-            walk_gate_free_q <= !prev_active_q || (walk_col_q >= prev_cols_q);
-            walk_gate_seq_q <= prev_seq_q;
-            walk_gate_thresh_q <= prev_row_start_q + prev_reach_col;
+            for (int user = 0; user < RING_USERS; user++) begin
+              walk_gate_free_q[user] <= !user_mark_q[user] || !user_active_q[user] ||
+                  (walk_col_q >= user_cols_q[user]);
+              walk_gate_seq_q[user] <= user_seq_q[user];
+              walk_gate_thresh_q[user] <= user_row_start_q[user] + user_reach_col[user];
+            end
           end else begin
-            walk_gate_free_q <= 1'b0;
-            walk_gate_seq_q <= walk_seq_q;
-            walk_gate_thresh_q <= walk_gate_base_q + walk_reach_col;
+            walk_gate_free_q <= '1;
+            walk_gate_free_q[0] <= 1'b0;
+            walk_gate_seq_q[0] <= walk_seq_q;
+            walk_gate_thresh_q[0] <= walk_gate_base_q + walk_reach_col;
           end
           if (walk_step_first_q >= walk_unit_limit_q) begin
             walk_state_q <= WALK_NEXT;
@@ -328,7 +375,6 @@ module fme_window_walker
         WALK_GATE: begin
           walk_burst_addr_q <= walk_item_addr;
           if (walk_abandon) begin
-            prev_active_q <= 1'b0;
             walk_seq_q <= walk_seq_next;
             walk_left_q <= head_leave;
             walk_state_q <= WALK_IDLE;
@@ -339,7 +385,6 @@ module fme_window_walker
 
         WALK_BURST: begin
           if (walk_abandon) begin
-            prev_active_q <= 1'b0;
             walk_seq_q <= walk_seq_next;
             walk_left_q <= head_leave;
             walk_state_q <= WALK_IDLE;
@@ -399,10 +444,6 @@ module fme_window_walker
             walk_state_q <= WALK_ITEM;
           end else begin
             done_pos_q <= '{valid: 1'b1, seq: walk_seq_q, step: '1, col: '1};
-            prev_active_q <= !walk_behind && !(head_leave && (head_leave_seq == walk_seq_q));
-            prev_seq_q <= walk_seq_q;
-            prev_row_start_q <= walk_count_q - CTU_COUNT_W'(walk_cols_q);
-            prev_cols_q <= walk_cols_q;
             walk_seq_q <= walk_seq_next;
             walk_left_q <= walk_behind && head_leave;
             walk_state_q <= WALK_IDLE;
@@ -416,6 +457,50 @@ module fme_window_walker
       // at or behind the walker's picture, so it is left too once that picture is.
       if (walk_behind || walk_leaving || done_leaving) begin
         done_pos_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // ring users
+  // An entry's flag clears in the cycle the head leaves its picture. A picture abandoned
+  // behind the head leaves every earlier user left too.
+  assign walk_push = (walk_state_q == WALK_NEXT) && walk_last_col_q && walk_last_step_q;
+
+  always_comb begin
+    for (int user = 0; user < RING_USERS; user++) begin
+      user_leaving[user] = head_leave && (head_leave_seq == user_seq_q[user]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      user_active_q <= '0;
+      user_seq_q <= '0;
+      user_base_q <= '0;
+      user_units_q <= '0;
+      user_row_start_q <= '0;
+      user_cols_q <= '0;
+    end else begin
+      user_active_q <= user_active_q & ~user_leaving;
+      if (walk_abandon) begin
+        user_active_q <= '0;
+      end
+      if (walk_push) begin
+        for (int user = 1; user < RING_USERS; user++) begin
+          user_active_q[user] <= user_active_q[user-1] && !user_leaving[user-1];
+          user_seq_q[user] <= user_seq_q[user-1];
+          user_base_q[user] <= user_base_q[user-1];
+          user_units_q[user] <= user_units_q[user-1];
+          user_row_start_q[user] <= user_row_start_q[user-1];
+          user_cols_q[user] <= user_cols_q[user-1];
+        end
+        user_active_q[0] <= !walk_behind && !walk_leaving;
+        user_seq_q[0] <= walk_seq_q;
+        user_base_q[0] <= walk_base_q;
+        user_units_q[0] <= (walk_unit_limit_q > UNIT_W'(RING_UNITS)) ? 6'(RING_UNITS) :
+            6'(walk_unit_limit_q);
+        user_row_start_q[0] <= walk_count_q - CTU_COUNT_W'(walk_cols_q);
+        user_cols_q[0] <= walk_cols_q;
       end
     end
   end
@@ -477,6 +562,9 @@ module fme_window_walker
   assign walk_req = walk_req_q;
   assign walk_burst = walk_burst_q;
   assign walk_landed = landed_q;
+  assign walk_place = (walk_state_q == WALK_START);
+  assign walk_place_seq = walk_seq_q;
+  assign walk_base = walk_base_q;
 
   logic unused_walk;
   assign unused_walk = ^{walk_unit_q[UNIT_W-1:4], walk_words_left[ROW_WORDS_W-1:3]};

@@ -26,7 +26,9 @@ SLANG     ?= slang
 # cycle on the same seven banks. zero_limit: pictures cut to no CTU before the head reaches
 # them, two back to back, between pictures that use their own fields. seq_wrap: ten pictures
 # cut to no CTU at dispatch between pictures that read other planes, so the head passes more
-# than half the sequence range beyond the last landed picture.
+# than half the sequence range beyond the last landed picture. placement: 28 pictures, most
+# of one CTU row and varied widths, so the ring bases wrap many times, with pictures of two
+# and three rows and one taller than the full-resolution ring.
 RUNS := \
   mixed_small:1:+ctu_cycles=200 \
   mixed_random_latency:2:+ctu_cycles=300+latency_min=20+latency_max=400+ready_percent=40 \
@@ -47,7 +49,9 @@ RUNS := \
   zero_limit:16:+ctu_cycles=200+scenario=zero_limit \
   zero_limit_fast:17:+ctu_cycles=20+scenario=zero_limit \
   seq_wrap:18:+ctu_cycles=200+scenario=seq_wrap \
-  seq_wrap_large:19:+ctu_cycles=200+scenario=seq_wrap-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
+  seq_wrap_large:19:+ctu_cycles=200+scenario=seq_wrap-GMAX_WIDTH=3840-GMAX_HEIGHT=2160 \
+  placement:20:+ctu_cycles=150+scenario=placement \
+  placement_large:21:+ctu_cycles=150+scenario=placement-GMAX_WIDTH=3840-GMAX_HEIGHT=2160
 
 run_name = $(word 1,$(subst :, ,$(1)))
 run_seed = $(word 2,$(subst :, ,$(1)))

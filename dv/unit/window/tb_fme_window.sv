@@ -13,7 +13,8 @@ module tb_fme_window #(
   localparam int LUMA_PLANES = 14;
   localparam int FIELDS = 6;
   localparam int FIELD_CTUS = 128;
-  localparam int PICTURES = 16;
+  localparam int PICTURES = 32;
+  localparam int MIXED_PICTURES = 16;
   localparam int CLIENTS = 2;
   localparam longint LUMA_BASE = 64'h01_0000_0000;
   localparam longint DEC_BASE = 64'h02_0000_0000;
@@ -986,6 +987,49 @@ module tb_fme_window #(
       end
       add_picture(192, 128, 2'b11, 1'b1, 2, 3, 1);
       add_picture(192, 128, 2'b11, 1'b1, 3, 2, 1);
+    end else if (scenario == "placement") begin
+      // Pictures of one CTU row and varied widths, so that the bases wrap around each ring
+      // many times, between pictures of two and three rows and one taller than the
+      // full-resolution ring. Some search one reference only, and the other reference's
+      // walkers skip them.
+      fill_plane(0, 64, 128);
+      fill_plane(1, 128, 264);
+      fill_plane(2, 192, 192);
+      fill_plane(3, 320, 128);
+      fill_plane(4, 448, 64);
+      fill_plane(5, 640, 64);
+      fill_plane(6, 256, 192);
+      fill_plane(7, 128, 264);
+      fill_plane(8, 64, 128);
+      fill_field(0, 40);
+      add_picture(64, 64, 2'b11, 1'b0, 0, 8, 0);
+      add_picture(192, 64, 2'b11, 1'b1, 2, 2, 0);
+      add_picture(128, 64, 2'b11, 1'b0, 1, 7, 0);
+      add_picture(448, 64, 2'b01, 1'b0, 4, 4, 0);
+      add_picture(64, 64, 2'b11, 1'b1, 8, 0, 0);
+      add_picture(320, 64, 2'b10, 1'b0, 3, 3, 0);
+      add_picture(640, 64, 2'b11, 1'b0, 5, 5, 0);
+      add_picture(128, 128, 2'b11, 1'b1, 7, 1, 0);
+      add_picture(64, 64, 2'b11, 1'b0, 0, 8, 0);
+      add_picture(192, 64, 2'b11, 1'b1, 2, 2, 0);
+      add_picture(256, 192, 2'b11, 1'b0, 6, 6, 0);
+      add_picture(64, 64, 2'b11, 1'b0, 8, 0, 0);
+      add_picture(128, 64, 2'b11, 1'b1, 1, 7, 0);
+      add_picture(128, 264, 2'b11, 1'b0, 1, 7, 0);
+      add_picture(64, 64, 2'b11, 1'b0, 0, 8, 0);
+      add_picture(320, 64, 2'b11, 1'b1, 3, 3, 0);
+      add_picture(192, 136, 2'b11, 1'b0, 2, 2, 0);
+      add_picture(64, 64, 2'b10, 1'b0, 8, 8, 0);
+      add_picture(448, 64, 2'b11, 1'b0, 4, 4, 0);
+      add_picture(128, 64, 2'b10, 1'b1, 7, 7, 0);
+      add_picture(64, 128, 2'b11, 1'b0, 0, 8, 0);
+      add_picture(640, 64, 2'b11, 1'b0, 5, 5, 0);
+      add_picture(192, 64, 2'b11, 1'b1, 2, 2, 0);
+      add_picture(64, 64, 2'b01, 1'b0, 0, 0, 0);
+      add_picture(128, 64, 2'b11, 1'b0, 7, 1, 0);
+      add_picture(320, 128, 2'b11, 1'b1, 3, 3, 0);
+      add_picture(64, 64, 2'b11, 1'b0, 8, 0, 0);
+      add_picture(192, 64, 2'b11, 1'b0, 2, 2, 0);
     end else if (scenario == "wide") begin
       fill_plane(0, 640, 328);
       fill_plane(1, 640, 328);
@@ -1020,7 +1064,7 @@ module tb_fme_window #(
       add_picture(200, 136, 2'b01, 1'b1, 9, 0, 0);
       add_picture(640, 328, 2'b11, 1'b1, 3, 4, 1, -1, 5, 12);
       add_picture(640, 328, 2'b11, 1'b1, 4, 3, 1);
-      add_seeded_pictures(PICTURES - picture_count);
+      add_seeded_pictures(MIXED_PICTURES - picture_count);
     end
 
     repeat (5) @(posedge clk);
