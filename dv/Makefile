@@ -24,7 +24,8 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      descriptor_read_error window_read_errors write_error_last write_error_middle commit_rejected \
                      stale_epoch register_port all_contexts_busy write_error_read_error write_error_abort \
                      write_error_dependency write_first_read_error write_first_abort read_error_second_last \
-                     abort_all_started window_step0_narrow window_zero_limit window_seq_wrap
+                     abort_all_started window_step0_narrow window_zero_limit window_seq_wrap \
+                     window_ring_share window_ring_cut
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -76,7 +77,8 @@ TRUTH_CLIPS ?= truth_noise_30_2_seed1 truth_noise_30_2_seed2 truth_noise_n61_n7_
                truth_smooth_n120_n52_seed2 truth_smooth_125_n61_seed1 truth_smooth_125_n61_seed2 \
                truth_smooth_512x256_30_2_seed1
 PERF_RELEASE_large ?= perf_2160p perf_contexts_large perf_contexts_large_1920 perf_contexts_narrow \
-                      truth_horizontal truth_vertical truth_noise truth_testsrc $(TRUTH_CLIPS)
+                      perf_contexts_rows2 perf_contexts_rows3 truth_horizontal truth_vertical truth_noise \
+                      truth_testsrc $(TRUTH_CLIPS)
 PERF_RELEASE_small ?= perf_1080p perf_contexts_small $(TRUTH_CLIPS)
 
 PERF_MEASURED       = $(sort $(foreach build,large small,$(PERF_QUICK_$(build)) $(PERF_RELEASE_$(build))))
@@ -92,6 +94,8 @@ PERF_ARGS_perf_contexts_small = +sustained_after=1 $(PERF_HELD)
 PERF_ARGS_perf_contexts_large_1920 = $(PERF_HELD)
 PERF_ARGS_perf_contexts_narrow = +sustained_after=1 $(PERF_HELD) +ar_ready=75 +aw_ready=75 +w_ready=75 \
                                  +notify_ready=75
+PERF_ARGS_perf_contexts_rows2 = $(PERF_ARGS_perf_contexts_narrow)
+PERF_ARGS_perf_contexts_rows3 = $(PERF_ARGS_perf_contexts_narrow)
 PERF_ARGS_truth_horizontal    = $(PERF_TRUTH)
 PERF_ARGS_truth_vertical      = $(PERF_TRUTH)
 PERF_ARGS_truth_noise         = $(PERF_TRUTH)
@@ -103,7 +107,7 @@ $(foreach clip,$(TRUTH_CLIPS),$(eval PERF_ARGS_$(clip) = $$(PERF_TRUTH)))
 PERF_KNOWN ?= $(foreach build,large small,$(addprefix perf-$(build)-,truth_noise_30_2_seed1 truth_noise_30_2_seed2 \
                 truth_noise_n61_n7_seed2 truth_noise_13_45_seed1 truth_noise_n120_n52_seed1 truth_noise_n120_n52_seed2 \
                 truth_noise_512x256_30_2_seed1 truth_smooth_13_45_seed1 truth_smooth_13_45_seed2))
-PERF_KNOWN += perf-large-perf_contexts_narrow
+PERF_KNOWN += perf-large-perf_contexts_rows2 perf-large-perf_contexts_rows3
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
 # reference, the same case without the retune, with the memory and notify port held to fixed
@@ -124,6 +128,7 @@ TIMING_ALL = $(TIMING_CASES) $(TIMING_PAIRS) $(addsuffix _ref,$(TIMING_PAIRS))
 
 # run options of single cases
 CASE_ARGS_abort_queued ?= +latency=200
+CASE_ARGS_window_ring_share ?= +latency_max=150
 CASE_ARGS_window_seq_wrap ?= +latency=2 +notify_ready=100 +ar_ready=100 +aw_ready=100 +w_ready=100 +r_gap=0 \
                              +r_switch=0 +b_gap=0
 
@@ -353,7 +358,7 @@ summary:
 # the slowest steps start first, so the run does not end on one of them
 SLOW_STEPS ?= perf-large perf-small small-pan_testsrc large-$(RESET_CASE)-reset small-crafted_colmv \
               small-tall_1080 large-tall_1080 small-abort_queued unit-window unit-analysis unit-regs \
-              small-window_step0_narrow
+              small-window_step0_narrow small-window_ring_share small-window_ring_cut
 STEP_NAMES  = $(CASE_STEPS) $(addprefix perf-,$(PERF_BUILDS)) $(addprefix unit-,$(notdir $(UNIT_DIRS))) \
               large-$(RESET_CASE)-reset
 
