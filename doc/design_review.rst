@@ -730,8 +730,8 @@ Faults found in the released design
 -----------------------------------
 
 Runs against the released design found the faults of rows 43 to 47. Rows 43,
-46 and 47 are fixed. Rows 44 and 45 are misses of the requirements' targets
-that the design as specified cannot meet, and stand as known issues.
+44, 46 and 47 are fixed. Row 45 is a miss of the requirements' target that
+the algorithm as specified cannot meet, and stands as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -760,21 +760,25 @@ that the design as specified cannot meet, and stand as known issues.
    * - 44
      - Every context of the large build at once on pictures of one to three
        CTUs, two references at range 128x64: 2,847 cycles per CTU. Each
-       picture's first fill step starts at the first ring row and waits for
-       the previous picture's last CTU, so the first CTU of every picture
-       waits for its windows.
+       picture's first fill step started at the first ring row and waited
+       for the previous picture's last CTU, so the first CTU of every
+       picture waited for its windows.
      - medium
-     - None yet. Placing each picture's first step after the previous ring
-       user's rows, a larger ring for pictures of two CTU rows and a per-ring
-       release from the motion search for three rows would meet the target.
-     - perf_contexts_narrow in ``make -C dv perf``, a known failure.
+     - Each walker places a picture after the rows of the ring's previous
+       user and gates its first step on the three earlier users whose rows
+       it overlaps (Review of the ring placement), which gives 2,305.
+       Pictures of two and three CTU rows still overlap the picture before
+       (row 52).
+     - perf_contexts_narrow in ``make -C dv perf``.
    * - 45
      - Noise and smooth pans off the 4-sample grid or near the range limits:
        as few as 20% of textured blocks at the true displacement.
      - medium
-     - None. The coarse best of the decimated planes misses on noise and
-       near the edges, and no variant of the coarse comparison tried in the
-       model met 98% on every clip.
+     - None yet. The coarse best of the decimated planes misses on noise
+       and near the edges. A coarse comparison that leaves samples outside
+       the reference out and gates windows that reach outside by their
+       counted samples and source activity met 98% on all 22 clips in a
+       copy of the model, and is not built.
      - The 22 truth clips of ``make -C dv perf``, nine of them known
        failures.
    * - 46

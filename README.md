@@ -113,14 +113,15 @@ every ready held high.
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
 | sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,970 | 7,572 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,234 | 9,084 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,485 | 9,005 | at most 2,500 / 10,000 | `make -C dv perf` |
-| the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128), AR, AW, W and notify ready in 75% of cycles | 2,847, missed | | at most 2,500 | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,290 | 9,084 | | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,486 | 9,004 | at most 2,500 / 10,000 | `make -C dv perf` |
+| the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128), AR, AW, W and notify ready in 75% of cycles | 2,305 | | at most 2,500 | `make -C dv perf` |
+| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,955 / 2,875, both missed | | at most 2,500 | `make -C dv perf` |
 | sustained cycles per CTU, 512x320 pan | 1,931 | 6,574 | at most 2,500 / 10,000 | `make test` |
 | sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,146 | | at most 2,500 | `make test` |
 | sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,771 | 9,309 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,406 | 9,054 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,968 and 1,091 | 25,122 and 1,108 | | `make -C dv perf` |
+| bytes read and written per CTU, full width | 25,969 and 1,091 | 25,119 and 1,108 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
 | staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
@@ -129,10 +130,10 @@ every ready held high.
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
 | the same, 22 noise and smooth clips off the 4-sample grid or near the range limits (256x128 at (30,2), (-61,-7), (13,45), (-120,-52) and (125,-61), two stills each, and 512x256 at (30,2)) | 13 clips at 98% or more, the lowest 20.0% | the same | at least 98% each | `make -C dv perf` |
-| cells, area, flops | 1,105,781 cells, 1,032,955 um2, 256,879 flops | 846,042 cells, 504,182 um2, 211,198 flops | | `make synth` |
+| cells, area, flops | 1,109,912 cells, 1,033,537 um2, 257,438 flops | 849,200 cells, 504,584 um2, 211,756 flops | | `make synth` |
 | RAM macros, macro bits | 484 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 20,623,808 bits | 1,152 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 8,892,864 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +34.4 ps | +76.0 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +480.8 ps (motion search) | +562.9 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +1.5 ps | +14.3 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +589.2 ps (analysis unit) | +566.1 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.2% of lines, 98.8% of branches | | at least 90% | `make coverage` |
 | `make test` time on 8 cores, in `.ci/run` beside the other steps | 1,156 s | | | `.ci/run` |
 | `.ci/run` time on 8 cores, clean clone, empty HOME, one layout beside it | 1,172 s | | at most 30 minutes | `.ci/run` |
@@ -197,7 +198,7 @@ reset synchronizer are laid out in no block.
 | fme_mode_decision (classifier and decision unit) | 87,122 | 17,926 | 14,740 um2 | 1,060.9 / 78.0 ps | 1,849.7 / 32.5 ps | 1,820.3 / 2,140.5 ps | 120.6 / 50.8 ps | 33.6 ps | 0 | proved |
 | fme_job, 4 contexts, up to 1920x1080 | 114,585 | 22,176 | 15,997 um2 | 1,269.1 / 89.0 ps | 1,878.4 / 34.0 ps | 1,386.6 / 1,940.0 ps | 118.2 / 49.5 ps | 39.1 ps | 0 | proved |
 | fme_source_fetch | 133,497 | 31,033 | 28,839 um2 | 910.8 / 82.5 ps | 1,368.6 / 23.5 ps | 1,894.8 / 2,154.5 ps | 92.8 / 41.1 ps | 32.5 ps | 0 | proved |
-| fme_window_control, up to 3840x2160 | 172,731 | 46,075 | 22,786 um2 | 1,056.3 / 85.8 ps | 1,854.6 / 25.0 ps | 1,507.7 / 1,995.7 ps | 122.7 / 43.4 ps | 33.2 ps | 0 | proved |
+| fme_window_control, up to 3840x2160 | 174,864 | 45,420 | 23,242 um2 | 1,123.2 / 95.0 ps | 1,866.2 / 29.8 ps | 1,519.5 / 1,996.7 ps | 117.2 / 44.9 ps | 38.4 ps | 0 | proved |
 | fme_window_ring, one of 2, up to 3840 wide | 271,425 | 15,058 | 441,853 um2 | 620.0 / 26.3 ps | 1,439.4 / 3.4 ps | 620.0 / 1,439.4 ps | 45.3 / 32.0 ps | 15.1 ps | 0 | proved |
 | fme_motion, whole, 4 engines, up to 3840 wide | 786,060 | 163,518 | 96,434 um2 | 855.5 / 40.4 ps | 1,697.5 / 19.2 ps | 1,221.5 / 1,849.9 ps | 114.6 / 53.2 ps | 19.2 ps | 0 | proved |
 | fme_spatial | 15,630 | 3,036 | 1,907 um2 | 868.2 / 100.0 ps | 1,572.4 / 35.7 ps | 2,152.6 / 2,289.6 ps | 121.4 / 53.0 ps | 40.0 ps | 0 | proved |
@@ -220,10 +221,10 @@ manager). The clock trees measure, from the earliest to the latest register
 at WC, 65 to 74 ps in the register file, 82 to 99 ps in the AXI manager, 121
 to 136 ps in the record writer, 194 to 272 ps in the analysis unit, 189 to
 232 ps in the classifier and decision unit, 223 to 254 ps in the job unit,
-312 to 348 ps in the source fetch, 198 to 277 ps in the window cache's
+312 to 348 ps in the source fetch, 217 to 297 ps in the window cache's
 control, 674 to 794 ps in its ring unit, 455 to 528 ps in the motion search,
 172 to 202 ps in the coarse search and 351 to 418 ps in the refinement.
-After routing the reference register sits from 17 ps before to 28 ps past
+After routing the reference register sits from 17 ps before to 29 ps past
 the middle of the WC tree and within 14 ps of it at BC.
 
 The analysis unit, the classifier and decision unit, the window control and
@@ -272,7 +273,7 @@ source fetch holds each buffer entry in a RAM of its own on
 fakeregfile_64x64.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-of the present RTL (1,105,781 cells and its 484 RAM macros, from `make
+of the present RTL (1,109,912 cells and its 484 RAM macros, from `make
 synth`) in the event simulator from unknown register values: every record
 matched the model, and every control output was known from reset on.
 
@@ -292,15 +293,16 @@ build.
 Every feature of the requirements is built, and no known issue below is a
 data corruption or a hang. Two targets are missed on loads that the
 measurements include: every context of the large build at once on pictures
-of one to three CTUs, and the true-displacement share on some clips whose
+of two or three CTU rows, and the true-displacement share on some clips whose
 motion is off the 4-sample grid or near the range limits (Known issues). The
 figures of the measured results were taken by the make target named beside
 each, on the present RTL. Outside CI, `make -C dv perf` passed apart from its
-19 listed known failures, and `make -C dv timing`, `make synth` and `make
+20 listed known failures, and `make -C dv timing`, `make synth` and `make
 gate` passed, on the present RTL. `make pnr` passed, block by block (`make
 pnr-block`), on every unit of `PNR_BLOCKS` and `PNR_INNER_BLOCKS`, the window
 cache as its control and its ring unit among them, on the present RTL and
-SDC. `.ci/run` passed on a clean clone with an empty HOME in 1,172 s, with
+SDC. The window control was laid out again after the ring placement, the
+only change of RTL since the other units' layouts. `.ci/run` passed on a clean clone with an empty HOME in 1,172 s, with
 the motion search's layout running beside it. The known issues below stand
 for this release.
 
@@ -315,8 +317,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   between them, each from a register to a register, are timed only against
   the port budget. The ring unit meets hold at BC by 3.4 ps, the thinnest
   margin of any unit. The register that the port delays follow is chosen
-  right after the clock tree is built, and after routing it sits up to 28 ps
-  past the middle of the WC tree (window control and analysis unit).
+  right after the clock tree is built, and after routing it sits up to 29 ps
+  past the middle of the WC tree (window control, and 28 ps in the analysis
+  unit).
 - Hold buffers are about a fifth of the largest units' cells (163,518 of the
   motion search's 786,060 and 114,892 of the refinement's 502,450). Most sit
   at registers that load straight from input ports, such as the refinement's
@@ -341,19 +344,19 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   position during a continuous step-0 stream. Neither was added. The step-0
   clip is covered by `window_step0_narrow` and `window_step0_wide`, and the
   landed position per item by `wide_sustained`.
-- Synthesis timing is an estimate before layout, with margins of 34 ps
-  (large, in the partition tracker of the refinement) and 76 ps (small, in
-  the direction analyzer's intra shortlist). The estimate moves by tens of
+- Synthesis timing is an estimate before layout, with margins of 1.5 ps
+  (large, in the partition tracker of the refinement) and 14.3 ps (small, in
+  the job unit's completion queue). The estimate moves by tens of
   picoseconds with changes elsewhere in the design, and its worst path moves
-  between units: in the run before the window's sequence flags it lay in the
-  coarse search and the partition unit, at 68 ps and 29 ps. The worst path of
-  each unit is also timed on the synthesized netlist once the buffer trees
-  that synthesis leaves to layout are built, but without wires or a clock
-  tree, so its margins (481 ps and 563 ps) are far wider than the estimate's.
-  Every unit that passes `make pnr` meets setup at WC with at least 513 ps to
-  spare. `make synth` fails on a negative slack in either. The netlist as
-  written, whose heavy nets have no buffers, misses by up to 40 ns and is not
-  what layout times.
+  between units: before the window's ring placement, whose RTL alone changed
+  since, the same runs gave 34 ps and 76 ps, in the refinement and the
+  direction analyzer. The worst path of each unit is also timed on the
+  synthesized netlist once the buffer trees that synthesis leaves to layout
+  are built, but without wires or a clock tree, so its margins (589 ps and
+  566 ps) are far wider than the estimate's. Every unit that passes `make
+  pnr` meets setup at WC with at least 513 ps to spare. `make synth` fails on
+  a negative slack in either. The netlist as written, whose heavy nets have
+  no buffers, misses by up to 40 ns and is not what layout times.
 - The motion search meets its full-range engine budget at the large build
   with no margin (2,406 cycles per CTU against 2,406, `make -C dv/unit/motion
   test`), now that the window's decimated reads take 8 cycles and the first
@@ -374,20 +377,24 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   router cannot reach, so the classifier's result store takes 16
   fakeregfile_64x64 in place of 8 larger cells, and the source fetch holds
   each buffer entry in a RAM of its own behind 480 flops that collect a row.
-- With every context of the large build on pictures of one to three CTUs
-  (`perf_contexts_narrow`: 128x64, 64x64, 192x64 and 64x128, two references
-  at range 128x64, AR, AW, W and notify ready in 75% of cycles), the large
-  build sustains 2,847 cycles per CTU against the 2,500 that the interface
-  specification holds for every context at once (`make -C dv perf`, a known
-  failure there). Each ring places the first fill step of every picture at
-  its first row, and that step's gate waits until the head has passed the
-  previous picture's CTU at the item's column plus the reach, clipped to the
-  previous picture's last column. For pictures up to four CTUs wide that is
-  the previous picture's last CTU, so nothing of the next picture is fetched
-  before the motion search has finished the one before, and the first CTU of
-  every picture waits for its decimated and full-resolution windows (224 and
-  311 cycles per CTU of that run). With pictures of several CTU rows and of
-  one row beside them (`perf_contexts_large`) the rate is 2,485.
+- With every context of the large build on pictures of two or three CTU
+  rows (`perf_contexts_rows2`: 64x128 and 128x128, `perf_contexts_rows3`:
+  64x192 and 128x192, two references at range 128x64, AR, AW, W and notify
+  ready in 75% of cycles), the large build sustains 2,955 and 2,875 cycles
+  per CTU against the 2,500 that the interface specification holds for
+  every context at once (`make -C dv perf`, known failures there). Each ring
+  places a picture after the rows of the picture before, but the first fill
+  step of a picture of two CTU rows takes 32 of the full-resolution ring's 50
+  units and two of the decimated ring's three tiles, so the next picture's
+  first step overlaps it, and that picture's last CTU row reads every one of
+  its rows. The first CTU of every picture then waits for windows that are
+  fetched only once the picture before has finished. Pictures of one CTU row
+  share a ring three at a time (`perf_contexts_narrow`, 2,305). A trial in a
+  copy of the design, not kept, measured 2,195 to 2,406 on pictures of 64x64
+  to 128x256 with rings of 256 full-resolution rows and four tiles (320 in
+  place of 240 fakeram7_2048x39 at the large build), a release of each ring
+  by the motion search once a CTU's coarse search or refinement of that
+  reference ends, and a landing credit of 256 beats.
 - The share of textured blocks at the true displacement falls below 98% on 9
   of the 22 clips off the 4-sample grid or near the range limits, at both
   builds (`make -C dv perf`, known failures there): noise at (30,2) on
@@ -405,7 +412,19 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   lies outside, so no predictor comes within 3 of the true vector. Leaving
   reference samples outside the picture out of the coarse SAD and comparing
   candidates by their mean, in a model of the search only, met 98% on some of
-  these clips and lost it on others, so the specification is unchanged.
+  these clips and lost it on others. A later study in a copy of the model
+  met 98% on all 22 clips (the lowest 152 of 153) and on the four truth clips
+  of `make -C dv perf` with this rule: reference samples outside the picture
+  are left out of a coarse window's SAD, and a window that reaches outside
+  competes by its SAD per counted sample divided by (1 - 2/sqrt(n)) for n
+  counted samples, only when n is at least an eighth of the whole window and
+  the source activity (absolute horizontal and vertical differences of the
+  decimated source) of its counted part per sample is at least three
+  quarters of the whole tile's. It lowers `edge_partial` from 94.2% to 87.9%
+  and leaves `pan_testsrc` and `wide_pan` below 98%, as they are now. The
+  rule needs counts per candidate, a second masked sum for the activity and
+  a compare by cross-multiplication in the coarse search. It is not built,
+  and the specification is unchanged.
 - The reset synchronizer's output net, from its second flop to `rst_n` of
   every unit, is timed for recovery at the slow corner by `make synth`,
   before layout. Its removal and routed delay are not timed, because the
@@ -498,7 +517,10 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   build, because every single-port RAM now maps onto macros, so only the RAM
   wrappers' unit testbench reaches it. Rows 11 and 13 left the table when
   their lines went with the motion search's result register, and rows 34
-  and 35 were drawn by the script in their place.
+  and 35 were drawn by the script in their place. Row 29's line went with
+  the window walker's single previous ring user, and the row now plants the
+  same kind of fault on the clear of the walker's history of ring users when
+  it abandons a picture.
 - A COMMIT during its context's post-commit table copy (52 cycles and more)
   is rejected, so firmware that retunes twice in quick succession polls
   CTX_STATUS bit 11 before the second commit. The reconfiguration-cost
