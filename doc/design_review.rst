@@ -878,6 +878,16 @@ faults shown, and each fix was taken into the plan and the design.
      - perf_contexts_rows2 and perf_contexts_rows3 in ``make -C dv perf``,
        known failures.
 
+Six deliberate test bugs, each planted in a copy of the placed design, were
+run against the new tests: a clamp to the first row without the base, the
+same on the decimated ring, reads of reference 1 at reference 0's base,
+step-0 marks never set, a history entry never active, and an entry never
+released. Each failed ``large-window_ring_share`` and the window unit runs
+placement and placement_large (the marks by ``walker_step0_unit_free_a``,
+the release by ``walker_user_queued_a`` and a stall, the others by wrong
+rows, columns or records). The unit run seq_wrap, which sends one picture at
+a time, caught only three of them.
+
 The review also worked these cases through without finding a fault: a
 picture taller than the ring over its own rows, where step ``s`` waits on
 row ``s - 1``; later steps over earlier users, whose gate needs the head in
