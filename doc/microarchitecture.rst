@@ -845,7 +845,10 @@ formed from the head a cycle before its request, and the head leaves a
 picture only at its limit, when every bit is low. The window checker asserts
 this. A fill whose gate a done has just opened raises its first burst two
 cycles after the done and writes only after the memory's reply, long after
-the last read of the passed CTU has left its macro. Every later stage takes its
+the last read of the passed CTU has left its macro. The window fill checker
+asserts that no write reaches a location that the head CTU can read while
+the ring's ready bit is high, or that the passed CTU could read within three
+cycles of its done. Every later stage takes its
 own copy of the fields it needs.
 
 Each bank of the full-resolution ring spans three macros in depth at the

@@ -17,6 +17,7 @@ rtl/checkers/fme_spatial_checker.sv
 rtl/checkers/fme_temporal_checker.sv
 rtl/checkers/fme_window_checker.sv
 rtl/checkers/fme_window_walker_checker.sv
+rtl/checkers/fme_window_fill_checker.sv
 rtl/checkers/fme_common_binds.sv
 rtl/checkers/fme_cover_binds.sv
 rtl/checkers/fme_datapath_binds.sv
