@@ -100,12 +100,16 @@ picture and the one using its co-located field
 twelve pictures ending at dispatch between a     window_seq_wrap,            none
 read error and pictures that search planes       window (seq_wrap)
 the window has not held since
-pictures of one to four CTU rows placed after   window_ring_share,          none
-one another in each ring, bases wrapping the    window (placement)
+pictures of one to four CTU rows placed after    window_ring_share,          none
+one another in each ring, bases wrapping the     window (placement)
 ring, and a picture taller than the ring
-pictures cut short by read errors and an abort  window_ring_cut             none
+pictures cut short by read errors and an abort   window_ring_cut             none
 while later ones are placed, and pictures that
 search two, one or no references in turn
+3840-wide and 768-wide pictures taller than      window_alternating (large)  none
+the ring taking turns on both references'
+rings, with one-row pictures of a third
+context placed among them
 sustained rate at 3840 wide with two references  wide_sustained (large)      none
 last CTU row of 56 rows                          edge_partial, tall_1080     ``cov_last_row_56``
 no reference searched                            no_refs, first pictures     ``cov_refs_zero``

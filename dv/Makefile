@@ -64,7 +64,8 @@ PERF_CYCLES_large ?= 2500
 PERF_CYCLES_small ?= 10000
 
 # measurement cases short enough for make test, and the release measurements of make perf
-PERF_QUICK_large   ?= narrow_column switch_2160_1080 wide_pan window_step0_wide wide_sustained
+PERF_QUICK_large   ?= narrow_column switch_2160_1080 wide_pan window_step0_wide wide_sustained \
+                      window_alternating
 PERF_QUICK_small   ?= narrow_column
 # true displacement on noise and smooth stills at displacements off the 4-sample grid and near
 # the range limits, two stills each
@@ -101,6 +102,7 @@ PERF_ARGS_truth_vertical      = $(PERF_TRUTH)
 PERF_ARGS_truth_noise         = $(PERF_TRUTH)
 PERF_ARGS_truth_testsrc       = $(PERF_TRUTH)
 PERF_ARGS_wide_sustained      = +sustained_after=2 $(PERF_HELD)
+PERF_ARGS_window_alternating  = +sustained_after=1 $(PERF_HELD)
 $(foreach clip,$(TRUTH_CLIPS),$(eval PERF_ARGS_$(clip) = $$(PERF_TRUTH)))
 
 # failing measurements kept in, each also a known issue in the README

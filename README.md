@@ -335,15 +335,27 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   `ctu_limit`, which is read from the port so that the head leaves a picture
   cut short by an error or abort in the same cycle. The co-located reader
   takes the registered limit and can read one field burst past an aborted
-  picture's limit, which it drops. That a fill released by
-  `me_win_ctu_done` reaches its macro only after the passed CTU's last read
-  rests on reasoning (the first burst is raised two cycles after the done and
-  nothing is written before memory answers), not on an assertion.
+  picture's limit, which it drops. The window fill checker asserts that no
+  fill write reaches a ring location that the head CTU can read while the
+  ring's ready bit is high, nor one that the passed CTU could read within the
+  three cycles after its done. It takes the largest ranges, because the
+  window does not see a context's range, so it checks the worst case rather
+  than the range in use. Deliberate test bugs that open the fill gate one
+  column early, planted in copies, fired the first check (the decimated one
+  in `window_ring_share` and every window unit run, the full-resolution one
+  in `pan_testsrc` and 20 of the 22 unit runs). No planted bug fired the
+  check after the done.
 - The design review of the window cache split proposed a top-level case of
   3840x2160 and 1920x1080 contexts alternating and a unit check of the landed
-  position during a continuous step-0 stream. Neither was added. The step-0
-  clip is covered by `window_step0_narrow` and `window_step0_wide`, and the
-  landed position per item by `wide_sustained`.
+  position during a continuous step-0 stream. The case runs in a reduced form
+  (`window_alternating`, large build, in `make test`): a 3840x208 and a
+  768x264 context, taller than the ring, with a one-row context beside them,
+  because the full sizes run far past three minutes. Its pictures take turns
+  in the window's queue by the dispatch rules, not by the case, so the wide
+  picture follows the narrow one and precedes the next narrow one once each.
+  The unit check was not added. The step-0 clip is also covered by
+  `window_step0_narrow` and `window_step0_wide`, and the landed position per
+  item by `wide_sustained`.
 - Synthesis timing is an estimate before layout, with margins of 1.5 ps
   (large, in the partition tracker of the refinement) and 14.3 ps (small, in
   the job unit's completion queue). The estimate moves by tens of
