@@ -135,8 +135,8 @@ every ready held high.
 | worst setup slack at the slow corner, layout estimated | +1.5 ps | +14.3 ps | at least 0 at 3,125 ps | `make synth` |
 | worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +589.2 ps (analysis unit) | +566.1 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.2% of lines, 98.9% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, in `.ci/run` beside the other steps | 1,204 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME, other simulations beside it | 1,216 s | | at most 30 minutes | `.ci/run` |
+| `make test` time on 8 cores, in `.ci/run` beside the other steps | 960 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME | 976 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run on the present RTL, the reconfiguration and
@@ -303,8 +303,8 @@ pnr-block`), on every unit of `PNR_BLOCKS` and `PNR_INNER_BLOCKS`, the window
 cache as its control and its ring unit among them, on the present RTL and
 SDC. The window control was laid out again after the ring placement, the
 only change of RTL since the other units' layouts. `.ci/run` passed on a
-clean clone with an empty HOME in 1,216 s, with other simulations running
-beside it. The known issues below stand for this release.
+clean clone with an empty HOME in 976 s. The known issues below stand for
+this release.
 
 ## Known issues
 
@@ -547,9 +547,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
-- `.ci/run` took 1,216 s on a clean clone with an empty HOME and other
-  simulations beside it. `make test`, `make coverage`, `make mutants` and
-  `make formal` run side by side (1,204 s, 1,127 s, 1,167 s and 140 s), so a
+- `.ci/run` took 976 s on a clean clone with an empty HOME and nothing else
+  running. `make test`, `make coverage`, `make mutants` and `make formal` run
+  side by side (960 s, 837 s, 887 s and 176 s), so a
   machine with fewer cores or other load can take it past the half hour.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
