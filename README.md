@@ -549,8 +549,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   that the RTL does not make, and a wrong sentence, all since corrected.
 - `.ci/run` took 976 s on a clean clone with an empty HOME and nothing else
   running. `make test`, `make coverage`, `make mutants` and `make formal` run
-  side by side (960 s, 837 s, 887 s and 176 s), so a
-  machine with fewer cores or other load can take it past the half hour.
+  side by side (960 s, 837 s, 887 s and 176 s), so a machine with fewer
+  cores or other load can take it past the half hour.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
 - The full-HD pan (`pan_hd`, three 1920x1080 pictures) is outside `make test`
