@@ -147,8 +147,9 @@ produces no motion results. The range is ``RX = range_x`` and ``RY = range_y``
 pixels (multiples of 4), ``CRX = RX / 4`` and ``CRY = RY / 4``.
 
 Reference reads clamp to the picture. For the luma of reference ``r``,
-``F(x, y) = Fr(clamp(x, 0, W - 1), clamp(y, 0, H - 1))``. For its decimated
-plane, ``G(u, v) = Gr(clamp(u, 0, Wd - 1), clamp(v, 0, Hd - 1))``.
+``F(x, y) = Fr(clamp(x, 0, W - 1), clamp(y, 0, H - 1))``. ``Gr(u, v)`` is
+sample ``(u, v)`` of its decimated plane, which the coarse search reads only
+inside the plane.
 
 Co-located vectors
 ^^^^^^^^^^^^^^^^^^
@@ -189,14 +190,51 @@ smallest ``vx``. The result does not depend on the order of visits.
 Coarse search
 ^^^^^^^^^^^^^
 
-For every ``(dx, dy)`` with ``|dx| <= CRX`` and ``|dy| <= CRY``::
+The decimated tile of the CTU has ``R = h / 4`` rows and ``C = w / 4``
+columns, ``T = R C`` samples; decimated source samples outside the picture
+are not part of it. The candidates are every ``(dx, dy)`` with ``|dx| <=
+CRX`` and ``|dy| <= CRY``. Tile sample ``(i, j)`` of candidate ``(dx, dy)``
+meets reference sample ``(u, v) = (x0/4 + j + dx, y0/4 + i + dy)``, and is
+*counted* when that sample lies inside the reference's decimated plane,
+``0 <= u < Wd`` and ``0 <= v < Hd``. The counted samples are the rows ``r0 <=
+i < r1`` and columns ``c0 <= j < c1`` with::
 
-  SADc(dx, dy) = sum over 0 <= i < h/4, 0 <= j < w/4 of
-                 |D(i, j) - G(x0/4 + j + dx, y0/4 + i + dy)|
+  r0 = max(0, -(y0/4 + dy))    r1 = min(R, Hd - y0/4 - dy)
+  c0 = max(0, -(x0/4 + dx))    c1 = min(C, Wd - x0/4 - dx)
 
-Decimated source samples outside the picture are left out. The coarse best
-``(cbx, cby)`` is the minimum under the tie-break, with the anchor in decimated
-units ``(ax >> 2, ay >> 2)``.
+and their number is ``n = max(0, r1 - r0) * max(0, c1 - c0)``. A candidate is
+*whole* when ``n = T`` and *partial* otherwise. Candidate ``(0, 0)`` is always
+whole. The SAD of a candidate takes its counted samples alone::
+
+  SADc(dx, dy) = sum over r0 <= i < r1, c0 <= j < c1 of
+                 |D(i, j) - Gr(x0/4 + j + dx, y0/4 + i + dy)|
+
+The *activity* of tile sample ``(i, j)`` is ``a(i, j) = |D(i, j) - D(i, j +
+1)| + |D(i, j) - D(i + 1, j)|``, where a term whose second sample lies past
+column ``C - 1`` or row ``R - 1`` of the tile is 0. ``A`` is the sum of
+``a`` over the tile and ``An(dx, dy)`` its sum over the counted samples.
+
+A candidate is *eligible* when it is whole, or when it is partial with ``n >=
+16``, ``8 n >= T`` and ``4 T An(dx, dy) >= 3 n A``. Its weight is::
+
+  L(n) = floor(2^20 / (16 n))                                whole
+  L(n) = floor(2^20 / (16 n - (isqrt(1024 n - 1) + 1)))      partial
+
+where ``isqrt`` is the integer square root, so the second divisor is ``16 n -
+ceil(32 sqrt(n))``, and its score is ``SADc(dx, dy) L(n)``. The coarse best
+``(cbx, cby)`` is the eligible candidate of least score under the tie-break,
+with the score in place of the SAD and the anchor in decimated units ``(ax >>
+2, ay >> 2)``. ``L`` fits 15 bits and a score 27 bits.
+
+A whole candidate therefore competes by its SAD per sample and a partial one
+by its SAD per counted sample, raised by ``1 / (1 - 2 / sqrt(n))``, so that a
+few samples that match by chance do not outweigh a window that matches
+everywhere. Reference samples outside the picture repeat the edge and carry
+no displacement, so leaving them out keeps the match of a CTU near the edge
+from being ruled by the part whose true match lies outside. A partial
+candidate whose counted part is flatter than the tile as a whole (activity
+per sample below three quarters of the tile's) is not eligible, because a
+flat part matches many displacements equally well.
 
 Refinement
 ^^^^^^^^^^

@@ -1,3 +1,4 @@
+import math
 import numpy as np
 from numpy.lib.stride_tricks import sliding_window_view
 
@@ -231,18 +232,65 @@ class Reference:
         self.dec_padded = np.pad(self.dec.astype(np.int32), self.dec_pad, mode="edge")
 
 
+def coarse_weight(n, whole):
+    """Weight of a coarse candidate with n counted samples (Algorithm specification, Coarse search)."""
+    divisor = 16 * n if whole else 16 * n - (math.isqrt(1024 * n - 1) + 1)
+    return (1 << 20) // divisor
+
+
+COARSE_WEIGHT_WHOLE = np.array([0] + [coarse_weight(n, True) for n in range(1, 257)], dtype=np.int64)
+COARSE_WEIGHT_PARTIAL = np.array([0] * 16 + [coarse_weight(n, False) for n in range(16, 257)], dtype=np.int64)
+
+
+def coarse_activity(source):
+    act = np.zeros(source.shape, dtype=np.int64)
+    act[:, :-1] += np.abs(source[:, 1:] - source[:, :-1])
+    act[:-1, :] += np.abs(source[1:, :] - source[:-1, :])
+    return act
+
+
 def coarse_search(tile, reference, x0, y0, w, h, crx, cry, anchor):
     rows, cols = h // 4, w // 4
-    source = tile[:rows, :cols].astype(np.int32)
-    u0 = x0 // 4 + reference.dec_pad
-    v0 = y0 // 4 + reference.dec_pad
-    region = reference.dec_padded[v0 - cry:v0 + cry + rows, u0 - crx:u0 + crx + cols]
+    total = rows * cols
+    source = tile[:rows, :cols].astype(np.int64)
+    hd, wd = reference.dec.shape
+    u0, v0 = x0 // 4, y0 // 4
+    dys = np.arange(-cry, cry + 1)
+    dxs = np.arange(-crx, crx + 1)
+    # counted rows and columns of each candidate
+    r0 = np.maximum(0, -(v0 + dys))
+    r1 = np.minimum(rows, hd - v0 - dys)
+    c0 = np.maximum(0, -(u0 + dxs))
+    c1 = np.minimum(cols, wd - u0 - dxs)
+    index = np.arange(max(rows, cols))
+    row_mask = (index[None, :rows] >= r0[:, None]) & (index[None, :rows] < r1[:, None])
+    col_mask = (index[None, :cols] >= c0[:, None]) & (index[None, :cols] < c1[:, None])
+    counted = np.maximum(0, r1 - r0)[:, None] * np.maximum(0, c1 - c0)[None, :]
+    # SADs of the counted samples; the clamped samples beyond the plane are masked out
+    pu = u0 + reference.dec_pad
+    pv = v0 + reference.dec_pad
+    region = reference.dec_padded[pv - cry:pv + cry + rows, pu - crx:pu + crx + cols].astype(np.int64)
     windows = sliding_window_view(region, (rows, cols))
-    sads = np.abs(windows - source).sum(axis=(2, 3), dtype=np.int64)
-    dys, dxs = np.meshgrid(np.arange(-cry, cry + 1), np.arange(-crx, crx + 1), indexing="ij")
-    positions = np.stack([dxs.ravel(), dys.ravel()], axis=1)
+    diff = np.abs(windows - source)
+    sads = np.einsum("yxij,yi,xj->yx", diff, row_mask.astype(np.int64), col_mask.astype(np.int64))
+    # activity of the counted part, from a prefix table of the tile
+    act = coarse_activity(source)
+    act_all = int(act.sum())
+    pre = np.zeros((rows + 1, cols + 1), dtype=np.int64)
+    pre[1:, 1:] = act.cumsum(0).cumsum(1)
+    rr0, rr1 = np.clip(r0, 0, rows), np.clip(r1, 0, rows)
+    cc0, cc1 = np.clip(c0, 0, cols), np.clip(c1, 0, cols)
+    act_counted = (pre[rr1[:, None], cc1[None, :]] - pre[rr0[:, None], cc1[None, :]]
+                   - pre[rr1[:, None], cc0[None, :]] + pre[rr0[:, None], cc0[None, :]])
+    whole = counted == total
+    eligible = whole | ((counted >= 16) & (8 * counted >= total) & (4 * total * act_counted >= 3 * counted * act_all))
+    weight = np.where(whole, COARSE_WEIGHT_WHOLE[counted], COARSE_WEIGHT_PARTIAL[counted])
+    scores = sads * weight
+    dyg, dxg = np.meshgrid(dys, dxs, indexing="ij")
+    positions = np.stack([dxg.ravel(), dyg.ravel()], axis=1)
     rank = tie_rank(positions, (anchor[0] >> 2, anchor[1] >> 2))
-    key = sads.ravel() * len(positions) + rank
+    key = scores.ravel() * len(positions) + rank
+    key[~eligible.ravel()] = np.iinfo(np.int64).max
     best = positions[int(np.argmin(key))]
     return int(best[0]), int(best[1])
 

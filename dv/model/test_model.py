@@ -1,3 +1,4 @@
+import math
 import os
 import sys
 from types import SimpleNamespace
@@ -135,6 +136,376 @@ def test_coarse_search_on_flat_plane_picks_anchor():
     assert model.coarse_search(tile, reference, 64, 64, 64, 64, 8, 4, (9, -7)) == (2, -2)
     assert model.coarse_search(tile, reference, 64, 64, 64, 64, 8, 4, (0, 0)) == (0, 0)
     assert model.coarse_search(tile, reference, 64, 64, 64, 64, 1, 1, (-40, 40)) == (-1, 1)
+
+
+# coarse search against the specification
+#
+# spec_coarse is written from the Algorithm specification (Motion search: Coarse search, Tie-break,
+# Anchor) alone, one candidate at a time, and shares no code with the model's vectorised search.
+
+def spec_weight(n, whole):
+    if whole:
+        return (1 << 20) // (16 * n)
+    return (1 << 20) // (16 * n - (math.isqrt(1024 * n - 1) + 1))
+
+
+def spec_activity(tile_rows, rows, cols):
+    activity = [[0] * cols for _ in range(rows)]
+    for i in range(rows):
+        for j in range(cols):
+            right = abs(tile_rows[i][j] - tile_rows[i][j + 1]) if j + 1 <= cols - 1 else 0
+            down = abs(tile_rows[i][j] - tile_rows[i + 1][j]) if i + 1 <= rows - 1 else 0
+            activity[i][j] = right + down
+    return activity
+
+
+def spec_coarse(tile, dec, x0, y0, w, h, crx, cry, anchor, gate=True):
+    """The coarse best and, for each candidate, (n, SAD, An, eligible, L, score); without the gate the
+    activity test is left out, to tell where it decides."""
+    rows, cols = h // 4, w // 4
+    total = rows * cols
+    plane_rows, plane_cols = len(dec), len(dec[0])
+    d = [[int(tile[i][j]) for j in range(cols)] for i in range(rows)]
+    g = [[int(s) for s in row] for row in dec]
+    activity = spec_activity(d, rows, cols)
+    act_all = sum(sum(row) for row in activity)
+    u0, v0 = x0 // 4, y0 // 4
+    ax, ay = anchor[0] >> 2, anchor[1] >> 2
+    table = {}
+    best = None
+    for dy in range(-cry, cry + 1):
+        for dx in range(-crx, crx + 1):
+            r0 = max(0, -(v0 + dy))
+            r1 = min(rows, plane_rows - v0 - dy)
+            c0 = max(0, -(u0 + dx))
+            c1 = min(cols, plane_cols - u0 - dx)
+            n = max(0, r1 - r0) * max(0, c1 - c0)
+            # the bounds are those of the samples that meet the plane
+            counted_rows = [i for i in range(rows) if 0 <= v0 + i + dy < plane_rows]
+            counted_cols = [j for j in range(cols) if 0 <= u0 + j + dx < plane_cols]
+            assert n == len(counted_rows) * len(counted_cols)
+            if n:
+                assert counted_rows == list(range(r0, r1)) and counted_cols == list(range(c0, c1))
+            sad = 0
+            act_counted = 0
+            for i in range(r0, r1):
+                g_row = g[v0 + i + dy]
+                d_row = d[i]
+                a_row = activity[i]
+                for j in range(c0, c1):
+                    sad += abs(d_row[j] - g_row[u0 + j + dx])
+                    act_counted += a_row[j]
+            whole = n == total
+            active = 4 * total * act_counted >= 3 * n * act_all or not gate
+            eligible = whole or (n >= 16 and 8 * n >= total and active)
+            weight = spec_weight(n, whole) if eligible else None
+            score = sad * weight if eligible else None
+            table[(dx, dy)] = (n, sad, act_counted, eligible, weight, score)
+            if eligible:
+                key = (score, abs(dx - ax) + abs(dy - ay), abs(dx) + abs(dy), dy, dx)
+                if best is None or key < best:
+                    best = key
+    return SimpleNamespace(best=(best[4], best[3]), table=table, activity=act_all, total=total)
+
+
+def check_coarse(tile, reference, x0, y0, w, h, crx, cry, anchor):
+    spec = spec_coarse(tile, reference.dec, x0, y0, w, h, crx, cry, anchor)
+    got = model.coarse_search(tile, reference, x0, y0, w, h, crx, cry, anchor)
+    assert got == spec.best, ((x0, y0, w, h, crx, cry, anchor), got, spec.best, spec.table[spec.best],
+                              spec.table.get(tuple(got)))
+    return spec
+
+
+def random_reference(rng, width, height, top=1024):
+    luma = rng.integers(0, 1024, size=(height, width))
+    return model.Reference(luma, rng.integers(0, top, size=(height // 4, width // 4)))
+
+
+COARSE_RANGES = [(1, 1), (32, 16), (2, 4), (8, 4), (0, 0), (5, 13), (32, 1), (0, 3), (16, 16), (3, 0)]
+COARSE_ANCHORS = [(0, 0), (-512, -512), (511, 511), (-512, 511), (-5, -3), (7, -1), (300, -200), (-3, 6)]
+
+
+def test_coarse_matches_spec_on_every_ctu():
+    """Every CTU of small pictures, each edge and corner, whole and partial, with random content."""
+    rng = np.random.default_rng(2024)
+    turn = 0
+    for width, height in ((64, 64), (72, 64), (72, 72), (200, 136), (176, 120), (128, 96), (64, 200)):
+        geometry = model.Geometry(width, height)
+        for index in range(geometry.count):
+            cx, cy, x0, y0, w, h = geometry.ctu(index)
+            # small amplitudes make many scores equal, so that the tie-break decides
+            for top in (1024, 3, 2, 1024, 16, 2):
+                crx, cry = COARSE_RANGES[turn % len(COARSE_RANGES)]
+                anchor = COARSE_ANCHORS[turn % len(COARSE_ANCHORS)]
+                turn += 1
+                reference = random_reference(rng, width, height, top)
+                # samples of the tile outside the picture are junk that must not count
+                tile = rng.integers(0, top, size=(16, 16))
+                check_coarse(tile, reference, x0, y0, w, h, crx, cry, anchor)
+
+
+def test_coarse_matches_spec_on_displaced_content():
+    """Tiles cut from an extended plane at a displacement, so that one candidate matches its counted samples."""
+    rng = np.random.default_rng(77)
+    hits = 0
+    runs = 0
+    for width, height in ((64, 64), (72, 72), (200, 136), (96, 64)):
+        geometry = model.Geometry(width, height)
+        for index in range(geometry.count):
+            cx, cy, x0, y0, w, h = geometry.ctu(index)
+            crx, cry = [(8, 4), (32, 16), (4, 8), (13, 3)][index % 4]
+            ty, tx = int(rng.integers(-cry, cry + 1)), int(rng.integers(-crx, crx + 1))
+            wd, hd = width // 4, height // 4
+            extended = rng.integers(0, 1024, size=(hd + 64, wd + 96))
+            dec = extended[32:32 + hd, 48:48 + wd]
+            tile = extended[32 + y0 // 4 + ty:32 + y0 // 4 + ty + 16, 48 + x0 // 4 + tx:48 + x0 // 4 + tx + 16]
+            reference = model.Reference(rng.integers(0, 1024, size=(height, width)), dec)
+            anchor = (int(rng.integers(-512, 512)), int(rng.integers(-512, 512)))
+            spec = check_coarse(tile, reference, x0, y0, w, h, crx, cry, anchor)
+            runs += 1
+            hits += spec.table[(tx, ty)][3] and spec.best == (tx, ty)
+    # most displacements are found, the rest are partial candidates that are not eligible
+    assert hits >= runs // 2, (hits, runs)
+
+
+def test_coarse_matches_spec_on_full_ranges():
+    rng = np.random.default_rng(5)
+    reference = random_reference(rng, 384, 256)
+    geometry = model.Geometry(384, 256)
+    for index in (0, 3, 5, 8, 11):
+        cx, cy, x0, y0, w, h = geometry.ctu(index)
+        for crx, cry in ((1, 1), (32, 16), (32, 0), (0, 16)):
+            tile = rng.integers(0, 1024, size=(16, 16))
+            check_coarse(tile, reference, x0, y0, w, h, crx, cry, (int(rng.integers(-512, 512)), -4))
+
+
+def matching_reference(rng, width, height, tile, x0, y0, dx, dy, rows, cols):
+    """A random reference whose decimated plane repeats the tile rows and columns given at (dx, dy)."""
+    dec = rng.integers(0, 1024, size=(height // 4, width // 4))
+    for i in rows:
+        for j in cols:
+            dec[y0 // 4 + i + dy, x0 // 4 + j + dx] = tile[i, j]
+    return model.Reference(rng.integers(0, 1024, size=(height, width)), dec)
+
+
+def test_coarse_eligibility_at_16_counted_samples():
+    # CTU (1, 1) of 104x104 is 40x40, T = 100; (6, 6) counts a 4x4 corner, (5, 7) a 3x5 one
+    rng = np.random.default_rng(16)
+    for (dx, dy), n, wins in (((6, 6), 16, True), ((5, 7), 15, False), ((8, 2), 16, True), ((7, 5), 15, False)):
+        tile = rng.integers(0, 1024, size=(16, 16))
+        reference = matching_reference(rng, 104, 104, tile, 64, 64, dx, dy, range(10 - dy), range(10 - dx))
+        spec = check_coarse(tile, reference, 64, 64, 40, 40, 8, 8, (0, 0))
+        counted, sad, act_counted, eligible, _, _ = spec.table[(dx, dy)]
+        assert (counted, sad, spec.total) == (n, 0, 100)
+        assert 4 * spec.total * act_counted >= 3 * counted * spec.activity
+        assert eligible == wins and (spec.best == (dx, dy)) == wins, spec.best
+
+
+def test_coarse_eligibility_at_8n_equal_to_t():
+    # a whole CTU, T = 256: (0, -14) counts two rows, n = 32 and 8 n = T; (-1, -14) counts 30
+    rng = np.random.default_rng(8)
+    for (dx, dy), n, wins in (((0, -14), 32, True), ((-1, -14), 30, False), ((14, 0), 32, True),
+                              ((-14, 1), 30, False)):
+        tile = rng.integers(0, 64, size=(16, 16))
+        # the counted part carries more activity than the rest, so that the gate passes
+        rows = range(max(0, -dy), min(16, 16 - dy))
+        cols = range(max(0, -dx), min(16, 16 - dx))
+        tile[np.ix_(rows, cols)] = rng.integers(0, 1024, size=(len(rows), len(cols)))
+        reference = matching_reference(rng, 64, 64, tile, 0, 0, dx, dy, rows, cols)
+        spec = check_coarse(tile, reference, 0, 0, 64, 64, 16, 16, (0, 0))
+        counted, sad, act_counted, eligible, _, _ = spec.table[(dx, dy)]
+        assert (counted, sad) == (n, 0) and (8 * counted >= spec.total) == wins
+        assert 4 * spec.total * act_counted >= 3 * counted * spec.activity
+        assert eligible == wins and (spec.best == (dx, dy)) == wins, spec.best
+
+
+def test_coarse_eligibility_of_a_32_wide_ctu():
+    # CTU (1, 0) of 96x64 is 32x64, T = 128: (7, 0) counts one column, n = 16 and 8 n = T
+    rng = np.random.default_rng(32)
+    for (dx, dy), n, wins in (((7, 0), 16, True), ((7, 1), 15, False), ((7, -1), 15, False), ((6, 8), 16, True)):
+        tile = rng.integers(0, 64, size=(16, 16))
+        rows = range(max(0, -dy), min(16, 16 - dy))
+        cols = range(0, min(8, 8 - dx))
+        tile[np.ix_(rows, cols)] = rng.integers(0, 1024, size=(len(rows), len(cols)))
+        reference = matching_reference(rng, 96, 64, tile, 64, 0, dx, dy, rows, cols)
+        spec = check_coarse(tile, reference, 64, 0, 32, 64, 8, 8, (-8, 0))
+        counted, sad, act_counted, eligible, _, _ = spec.table[(dx, dy)]
+        assert (counted, sad, spec.total) == (n, 0, 128)
+        assert eligible == wins and (spec.best == (dx, dy)) == wins, spec.best
+
+
+def spike_tile(spikes):
+    tile = np.zeros((16, 16), dtype=np.int64)
+    for (i, j), value in spikes.items():
+        tile[i, j] = value
+    return tile
+
+
+def test_coarse_activity_gate_at_equality():
+    # (0, -8) counts rows 8 to 15, n = 128 of T = 256, so the gate is 8 An >= 3 A. An interior spike
+    # of value s adds 4 s of activity, to its own row and the row above, one on the top or bottom row
+    # 3 s, and a corner spike of 1 adds 2.
+    # Mirrored top to bottom, (0, 8) counts rows 0 to 7 with the same activities.
+    counted = {(9, 4): 30, (12, 7): 40, (14, 11): 50}
+    rest = {(2, 5): 35, (3, 9): 45, (5, 6): 55, (6, 10): 65}
+    cases = [({}, 1280, True),                       # 8 * 480 = 3 * 1280
+             ({(6, 10): 66}, 1284, False),           # one more, not eligible
+             ({(6, 10): 64}, 1276, True),            # one less, eligible
+             ({(0, 15): 1}, 1282, False),            # 8 * 480 = 3 * 1282 - 6
+             ({(2, 5): 0, (0, 5): 47}, 1281, False)]  # an edge spike adds 3 s: 8 * 480 = 3 * 1281 - 3
+    rng = np.random.default_rng(3)
+    for dy in (-8, 8):
+        for change, act_all, wins in cases:
+            spikes = {**counted, **rest, **change}
+            if dy > 0:
+                spikes = {(15 - i, j): value for (i, j), value in spikes.items()}
+            tile = spike_tile(spikes)
+            dec = rng.integers(1, 1024, size=(16, 16))
+            if dy < 0:
+                dec[0:8, :] = tile[8:16, :]
+            else:
+                dec[8:16, :] = tile[0:8, :]
+            reference = model.Reference(rng.integers(0, 1024, size=(64, 64)), dec)
+            spec = check_coarse(tile, reference, 0, 0, 64, 64, 2, 8, (0, 0))
+            n, sad, act_counted, eligible, _, _ = spec.table[(0, dy)]
+            assert (n, sad, act_counted, spec.activity) == (128, 0, 4 * 120, act_all)
+            assert eligible == wins and (spec.best == (0, dy)) == wins, (dy, spec.best)
+            # no other candidate matches exactly
+            assert [v for v, e in spec.table.items() if e[1] == 0 and e[0]] == [(0, dy)]
+
+
+def test_coarse_activity_gate_decides():
+    """Tiles busy on one side and nearly flat on the other, over a nearly flat reference, so that partial
+    candidates counting the flat side match best and the gate rules on them, with busy junk outside."""
+    rng = np.random.default_rng(34)
+    decided = 0
+    runs = 0
+    for width, height in ((200, 136), (176, 120), (64, 64), (72, 72), (96, 64)):
+        geometry = model.Geometry(width, height)
+        for index in range(geometry.count):
+            cx, cy, x0, y0, w, h = geometry.ctu(index)
+            rows, cols = h // 4, w // 4
+            for side in range(4):
+                tile = rng.integers(0, 1024, size=(16, 16))
+                tile[:rows, :cols] = 500 + rng.integers(-1, 2, size=(rows, cols))
+                busy = int(rng.integers(1, max(2, (cols if side < 2 else rows) // 2 + 1)))
+                part = [np.s_[:rows, :busy], np.s_[:rows, cols - busy:cols],
+                        np.s_[:busy, :cols], np.s_[rows - busy:rows, :cols]][side]
+                tile[part] = rng.integers(0, 1024, size=tile[part].shape)
+                dec = 500 + rng.integers(-2, 3, size=(height // 4, width // 4))
+                reference = model.Reference(np.zeros((height, width)), dec)
+                crx, cry = [(8, 8), (32, 16), (4, 12), (16, 4)][(index + side) % 4]
+                anchor = COARSE_ANCHORS[(index + side) % len(COARSE_ANCHORS)]
+                spec = check_coarse(tile, reference, x0, y0, w, h, crx, cry, anchor)
+                runs += 1
+                decided += spec.best != spec_coarse(tile, dec, x0, y0, w, h, crx, cry, anchor, gate=False).best
+    assert decided >= runs // 2, (decided, runs)
+
+
+def test_coarse_score_decides_before_the_tie_break():
+    # A flat tile over a reference high everywhere except two low corners: (8, 8) counts the bottom-right
+    # 8x8 corner, n = 64 and L = 1365, and (-8, -9) the top-left 7 rows by 8 columns, n = 56 and L = 1598.
+    # One sample in each corner sets the two SADs so that the scores differ by 1, and the anchor sits
+    # on the loser, dozens of ranks ahead of the winner.
+    tile = np.zeros((16, 16), dtype=np.int64)
+    for a, b, winner, loser in ((775, 662, (8, 8), (-8, -9)), (823, 703, (-8, -9), (8, 8))):
+        dec = np.full((16, 16), 1000)
+        dec[8:16, 8:16] = 0
+        dec[0:7, 0:8] = 0
+        dec[15, 15], dec[0, 0] = a, b
+        reference = model.Reference(np.zeros((64, 64)), dec)
+        spec = check_coarse(tile, reference, 0, 0, 64, 64, 12, 12, (4 * loser[0], 4 * loser[1]))
+        assert spec.table[winner][5] + 1 == spec.table[loser][5] and spec.best == winner
+
+
+def test_coarse_flat_tile():
+    # A = 0, so every partial candidate with n >= 16 and 8 n >= T passes the gate
+    rng = np.random.default_rng(0)
+    tile = np.full((16, 16), 517)
+    flat = model.Reference(np.full((64, 64), 300), np.full((16, 16), 517))
+    # all scores are 0: the candidate nearest the anchor (-128, 127) with n >= 32 is (-12, 8)
+    assert check_coarse(tile, flat, 0, 0, 64, 64, 32, 16, (-512, 511)).best == (-12, 8)
+    # towards (127, -128) the same distance is reached by (8, -12) to (12, -8), and the smallest vy wins
+    assert check_coarse(tile, flat, 0, 0, 64, 64, 32, 16, (511, -512)).best == (8, -12)
+    # decimated anchors round down: (-5, -3) is (-2, -1)
+    assert check_coarse(tile, flat, 0, 0, 64, 64, 4, 4, (-5, -3)).best == (-2, -1)
+    assert check_coarse(tile, flat, 0, 0, 64, 64, 4, 4, (-4, -1)).best == (-1, -1)
+    for width, height in ((64, 64), (72, 72), (200, 136)):
+        geometry = model.Geometry(width, height)
+        for index in range(geometry.count):
+            cx, cy, x0, y0, w, h = geometry.ctu(index)
+            crx, cry = COARSE_RANGES[index % len(COARSE_RANGES)]
+            anchor = COARSE_ANCHORS[index % len(COARSE_ANCHORS)]
+            value = int(rng.integers(0, 1024))
+            tile = rng.integers(0, 1024, size=(16, 16))
+            tile[:h // 4, :w // 4] = value
+            reference = random_reference(rng, width, height)
+            spec = check_coarse(tile, reference, x0, y0, w, h, crx, cry, anchor)
+            assert spec.activity == 0
+            # a reference flat at another level makes every SAD proportional to n
+            flat = model.Reference(np.zeros((height, width)), np.full((height // 4, width // 4), value ^ 1))
+            check_coarse(tile, flat, x0, y0, w, h, crx, cry, anchor)
+
+
+def test_coarse_weight_and_score_widths():
+    sizes = [rows * cols for rows in range(2, 17, 2) for cols in range(2, 17, 2)]
+    largest_weight = max([spec_weight(t, True) for t in sizes] + [spec_weight(n, False) for n in range(16, 256)])
+    assert largest_weight == 16384 and largest_weight < 1 << 15
+    # a decimated sample is at most (16 * 1023 + 8) >> 4 = 1023
+    scores = [1023 * t * spec_weight(t, True) for t in sizes]
+    scores += [1023 * n * spec_weight(n, False) for n in range(16, 256)]
+    assert max(scores) == 1023 * 16 * 8192 and max(scores) < 1 << 27
+    # the divisor of a partial weight is 16 n - ceil(32 sqrt(n))
+    for n in range(16, 256):
+        assert (1 << 20) // (16 * n - math.ceil(32 * math.sqrt(n) - 1e-9)) == spec_weight(n, False)
+    for t in sizes:
+        assert model.COARSE_WEIGHT_WHOLE[t] == spec_weight(t, True)
+    for n in range(16, 256):
+        assert model.COARSE_WEIGHT_PARTIAL[n] == spec_weight(n, False)
+
+
+def spec_tile(plane, x0, y0):
+    height, width = plane.shape
+    tile = np.zeros((16, 16), dtype=np.int64)
+    for i in range(16):
+        for j in range(16):
+            total = 0
+            for a in range(4):
+                for b in range(4):
+                    total += int(plane[min(y0 + 4 * i + a, height - 1), min(x0 + 4 * j + b, width - 1)])
+            tile[i, j] = (total + 8) >> 4
+    return tile
+
+
+def test_coarse_of_a_picture_follows_the_anchor_rule():
+    rng = np.random.default_rng(11)
+    for width, height, rx, ry, colmv_use in ((136, 72, 128, 64, True), (72, 136, 12, 20, False),
+                                             (200, 72, 32, 16, True)):
+        geometry = model.Geometry(width, height)
+        source = rng.integers(0, 1024, size=(height, width))
+        luma = [rng.integers(0, 1024, size=(height, width)) for _ in range(2)]
+        refs = [model.Reference(luma[r], rng.integers(0, 1024, size=(height // 4, width // 4))) for r in range(2)]
+        colmv = [[[tuple(int(c) for c in rng.integers(-512, 512, size=2)) for _ in range(64)] for _ in range(2)]
+                 for _ in range(geometry.count)]
+        cfg = {"width": width, "height": height, "refs": 2, "range_x": rx, "range_y": ry, "thr_h": 4, "thr_v": 1}
+        job = {"cfg": cfg, "source": source, "ctx": 0, "poc": 1, "epoch": 0, "qp": 30,
+               "qp_row": (65470, 65523, 480), "ref_use": [1, 1], "colmv_use": colmv_use}
+        picture = model.run_picture(job, refs, colmv)
+        for ctu in picture.results:
+            cx, cy, x0, y0, w, h = geometry.ctu(ctu.index)
+            tile = spec_tile(source, x0, y0)
+            for r in range(2):
+                if cx > 0:
+                    anchor = picture.results[ctu.index - 1].vectors[r][0]
+                elif cy > 0:
+                    anchor = picture.results[ctu.index - 1].vectors[r][0]
+                elif colmv_use:
+                    anchor = colmv[ctu.index][r][(w // 2) // 8 + 8 * ((h // 2) // 8)]
+                else:
+                    anchor = (0, 0)
+                assert tuple(ctu.anchor[r]) == tuple(anchor), (ctu.index, r)
+                spec = spec_coarse(tile, refs[r].dec, x0, y0, w, h, rx // 4, ry // 4, anchor)
+                assert tuple(ctu.coarse[r]) == spec.best, (width, height, ctu.index, r, ctu.coarse[r], spec.best)
 
 
 # predictors
