@@ -40,6 +40,7 @@ rtl/motion/fme_motion_partition.sv
 rtl/motion/fme_motion_refine.sv
 rtl/motion/fme_motion_sad_engine.sv
 rtl/motion/fme_motion_tie_key.sv
+rtl/motion/fme_motion_coarse_weight.sv
 rtl/decision/fme_decision.sv
 rtl/decision/fme_decision_cost.sv
 rtl/decision/fme_decision_emit.sv

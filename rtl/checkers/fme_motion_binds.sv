@@ -42,8 +42,12 @@ bind fme_motion_coarse fme_motion_coarse_checker #(
     .lane_stage    (engine_meta_valid_q[ENGINE_LATENCY-1]),
     .lane_first    (lane_meta.first),
     .lane_last     (lane_meta.last),
-    .lane_valid    (lane_valid_d),
+    .lane_valid    (lane_slot_d),
     .lane_dx       (lane_dx),
-    .lane_dy       (lane_dy)
+    .lane_dy       (lane_dy),
+    .table_build   (|build_step_q),
+    .table_read    (column_valid_q[0] && column_meta_q[0].candidate),
+    .best_valid    (best_valid_q),
+    .done          (done_q)
 );
 `endif

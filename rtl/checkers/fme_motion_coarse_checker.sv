@@ -19,7 +19,11 @@ module fme_motion_coarse_checker
     input logic                        lane_last,
     input logic          [ENGINES-1:0] lane_valid,
     input mv_component_t [ENGINES-1:0] lane_dx,
-    input mv_component_t [ENGINES-1:0] lane_dy
+    input mv_component_t [ENGINES-1:0] lane_dy,
+    input logic                        table_build,
+    input logic                        table_read,
+    input logic                        best_valid,
+    input logic                        done
 );
 
   localparam int ROWS_W = $clog2(DEC_COLUMN_SAMPLES + 1);
@@ -119,6 +123,16 @@ module fme_motion_coarse_checker
         checker_lanes_total,
         checker_lanes_expected
     );
+
+  // the gate reads an activity table that is complete and not being rebuilt
+  coarse_table_stable_a :
+  assert property (table_read |-> !table_build)
+  else $error("motion coarse: gate read the activity table during a rebuild");
+
+  // candidate (0, 0) is always whole, so every search ends with an eligible best
+  coarse_best_found_a :
+  assert property (done |-> best_valid)
+  else $error("motion coarse: search ended without an eligible candidate");
 
   // verilator lint_on SYNCASYNCNET
 

@@ -94,6 +94,8 @@ module fme_motion
     logic [4:0]             range_y;
     logic [RANGE_X_W-1:0]   limit_x;
     logic [RANGE_Y_W-1:0]   limit_y;
+    logic [PIC_DIM_W-3:0]   dec_width;
+    logic [PIC_DIM_W-3:0]   dec_height;
   } ctu_context_t;
 
   ctu_state_e state_q;
@@ -162,14 +164,14 @@ module fme_motion
   logic coarse_engine_valid;
   dec_tile_t coarse_engine_source;
   logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] coarse_engine_reference;
-  logic [DEC_TILE-1:0] coarse_engine_row_mask;
+  logic [ENGINES-1:0][DEC_TILE-1:0] coarse_engine_row_mask;
   logic [DEC_TILE-1:0] coarse_engine_column_mask;
   logic refine_engine_valid;
   logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] refine_engine_source;
   logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] refine_engine_reference;
   logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] engine_in_source;
   logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] engine_in_reference;
-  logic [DEC_TILE-1:0] engine_in_row_mask;
+  logic [ENGINES-1:0][DEC_TILE-1:0] engine_in_row_mask;
   logic [DEC_TILE-1:0] engine_in_column_mask;
   logic [ENGINES-1:0][3:0][BLOCK_SAD_W-1:0] engine_out_sad;
   logic snapshot_start;
@@ -230,6 +232,8 @@ module fme_motion
       ctu_q.range_y    <= token_slot.cfg.range_y[6:2];
       ctu_q.limit_x    <= token_slot.cfg.range_x;
       ctu_q.limit_y    <= token_slot.cfg.range_y;
+      ctu_q.dec_width  <= token_slot.cfg.width[PIC_DIM_W-1:2];
+      ctu_q.dec_height <= token_slot.cfg.height[PIC_DIM_W-1:2];
       tile_q           <= token_q.dec_tile;
     end
   end
@@ -459,6 +463,8 @@ module fme_motion
       .ctl_coarse_cy            (ctu_q.tag.cy),
       .ctl_coarse_range_x       (ctu_q.range_x),
       .ctl_coarse_range_y       (ctu_q.range_y),
+      .ctl_coarse_dec_width     (ctu_q.dec_width),
+      .ctl_coarse_dec_height    (ctu_q.dec_height),
       .ctl_coarse_anchor_x      (anchor_q[ref_q].mvx >>> 2),
       .ctl_coarse_anchor_y      (anchor_q[ref_q].mvy >>> 2),
       .ctl_coarse_anchor_again  (anchor_again_q),
@@ -617,12 +623,12 @@ module fme_motion
       if (coarse_engine_valid) begin
         engine_in_source[e]    = coarse_engine_source;
         engine_in_reference[e] = coarse_engine_reference[e];
-        engine_in_row_mask     = coarse_engine_row_mask;
+        engine_in_row_mask[e]  = coarse_engine_row_mask[e];
         engine_in_column_mask  = coarse_engine_column_mask;
       end else begin
         engine_in_source[e]    = refine_engine_source[e];
         engine_in_reference[e] = refine_engine_reference[e];
-        engine_in_row_mask     = '1;
+        engine_in_row_mask[e]  = '1;
         engine_in_column_mask  = '1;
       end
     end
@@ -635,7 +641,7 @@ module fme_motion
         .engine_in_valid      (coarse_engine_valid || refine_engine_valid),
         .engine_in_source     (engine_in_source[e]),
         .engine_in_reference  (engine_in_reference[e]),
-        .engine_in_row_mask   (engine_in_row_mask),
+        .engine_in_row_mask   (engine_in_row_mask[e]),
         .engine_in_column_mask(engine_in_column_mask),
         .engine_out_sad       (engine_out_sad[e])
     );

@@ -14,6 +14,8 @@ module fme_motion_coarse
     input logic [CTU_COORD_W-1:0] ctl_coarse_cy,
     input logic [5:0] ctl_coarse_range_x,
     input logic [4:0] ctl_coarse_range_y,
+    input logic [PIC_DIM_W-3:0] ctl_coarse_dec_width,
+    input logic [PIC_DIM_W-3:0] ctl_coarse_dec_height,
     input mv_component_t ctl_coarse_anchor_x,
     input mv_component_t ctl_coarse_anchor_y,
     input logic ctl_coarse_anchor_again,
@@ -26,7 +28,7 @@ module fme_motion_coarse
     output logic coarse_engine_valid,
     output dec_tile_t coarse_engine_source,
     output logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] coarse_engine_reference,
-    output logic [DEC_TILE-1:0] coarse_engine_row_mask,
+    output logic [ENGINES-1:0][DEC_TILE-1:0] coarse_engine_row_mask,
     output logic [DEC_TILE-1:0] coarse_engine_column_mask,
     input logic [ENGINES-1:0][3:0][BLOCK_SAD_W-1:0] engine_coarse_sad,
     output logic me_win_dec_req_valid,
@@ -41,6 +43,17 @@ module fme_motion_coarse
   localparam int DEC_COORD_W = PIC_DIM_W - 1;
   localparam int COLUMN_W = 8;
   localparam int PASS_ROWS = 4;
+  localparam int LANES = 4;
+  localparam int BOUND_W = 5;
+  localparam int COUNT_W = 9;
+  localparam int WEIGHT_W = 15;
+  localparam int SCORE_W = 27;
+  localparam int ACT_W = SAMPLE_W + 1;
+  localparam int ROW_ACT_W = ACT_W + 4;
+  localparam int TILE_ACT_W = ACT_W + 8;
+  localparam int BUILD_COLUMNS = 2;
+  localparam int BUILD_STEPS = DEC_TILE / BUILD_COLUMNS;
+  localparam int GATE_FIRST = 3;
 
   typedef logic signed [DEC_COORD_W-1:0] dec_coord_t;
 
@@ -56,6 +69,16 @@ module fme_motion_coarse
     logic          reverse;
   } column_meta_t;
 
+  // counted rows and columns of a column's candidates, and whether each lane competes
+  typedef struct packed {
+    logic [BOUND_W-1:0]                  column_lo;
+    logic [BOUND_W-1:0]                  column_hi;
+    logic [LANES-1:0][BOUND_W-1:0]       row_lo;
+    logic [LANES-1:0][BOUND_W-1:0]       row_hi;
+    logic [LANES-1:0]                    eligible;
+    logic [LANES-1:0][WEIGHT_W-1:0]      weight;
+  } gate_t;
+
   typedef struct packed {
     logic          ref_sel;
     logic          first;
@@ -64,7 +87,20 @@ module fme_motion_coarse
     mv_component_t dy_base;
     logic [2:0]    lanes;
     logic [1:0]    lane;
+    gate_t         gate;
   } launch_meta_t;
+
+  typedef struct packed {
+    logic          ref_sel;
+    logic          first;
+    logic          last;
+    mv_component_t dx;
+    mv_component_t dy_base;
+    logic [2:0]    lanes;
+    logic [1:0]    lane;
+    logic [LANES-1:0] eligible;
+    logic [LANES-1:0][WEIGHT_W-1:0] weight;
+  } engine_meta_t;
 
   typedef struct packed {
     logic ref_sel;
@@ -73,7 +109,7 @@ module fme_motion_coarse
   } pick_meta_t;
 
   typedef struct packed {
-    logic [SAD_W-1:0] sad;
+    logic [SCORE_W-1:0] score;
     logic [KEY_W-1:0] rank;
     mv_component_t    dx;
     mv_component_t    dy;
@@ -93,8 +129,60 @@ module fme_motion_coarse
   logic [5:0] scan_range_x_q;
   logic [4:0] scan_range_y_q;
   dec_tile_t scan_tile_q;
-  logic [DEC_TILE-1:0] scan_row_mask_q;
-  logic [DEC_TILE-1:0] scan_column_mask_q;
+  logic [BOUND_W-1:0] scan_rows_q;
+  logic [BOUND_W-1:0] scan_columns_in_q;
+  logic [COUNT_W-1:0] scan_samples_q;
+  logic [PIC_DIM_W-3:0] scan_dec_width_q;
+  logic [PIC_DIM_W-3:0] scan_dec_height_q;
+
+  // activity table of the tile
+  function automatic logic [TILE_ACT_W-1:0] tile_sum(
+      logic [DEC_TILE-1:0][DEC_TILE-1:0][ROW_ACT_W-1:0] table_rows);
+    logic [TILE_ACT_W-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < DEC_TILE; i++) begin
+      sum += TILE_ACT_W'(table_rows[i][DEC_TILE-1]);
+    end
+    return sum;
+  endfunction
+
+  logic [BUILD_STEPS:0] build_step_q;
+  logic [DEC_TILE-1:0][DEC_TILE-1:0][ROW_ACT_W-1:0] prefix_q;
+  logic [TILE_ACT_W-1:0] tile_activity_q;
+  logic [DEC_TILE-1:0][BUILD_COLUMNS-1:0][ROW_ACT_W-1:0] build_prefix;
+  logic [DEC_TILE-1:0][BUILD_COLUMNS-1:0][ACT_W-1:0] build_activity;
+  logic [BOUND_W-1:0] build_column;
+
+  // candidate gate, alongside the column pipeline
+  logic [BOUND_W-1:0] bound_column_lo;
+  logic [BOUND_W-1:0] bound_column_hi;
+  logic [LANES-1:0][BOUND_W-1:0] bound_row_lo;
+  logic [LANES-1:0][BOUND_W-1:0] bound_row_hi;
+  logic [BOUND_W-1:0] s1_column_lo_q;
+  logic [BOUND_W-1:0] s1_column_hi_q;
+  logic [LANES-1:0][BOUND_W-1:0] s1_row_lo_q;
+  logic [LANES-1:0][BOUND_W-1:0] s1_row_hi_q;
+  logic [BOUND_W-1:0] s2_column_lo_q;
+  logic [BOUND_W-1:0] s2_column_hi_q;
+  logic [LANES-1:0][BOUND_W-1:0] s2_row_lo_q;
+  logic [LANES-1:0][BOUND_W-1:0] s2_row_hi_q;
+  logic [DEC_TILE-1:0][ROW_ACT_W-1:0] s2_row_activity_q;
+  logic [LANES-1:0][COUNT_W-1:0] s2_count_q;
+  logic [TILE_ACT_W-1:0] s2_tile_activity_q;
+  logic [COUNT_W-1:0] s2_samples_q;
+  logic [BOUND_W-1:0] s3_column_lo_q;
+  logic [BOUND_W-1:0] s3_column_hi_q;
+  logic [LANES-1:0][BOUND_W-1:0] s3_row_lo_q;
+  logic [LANES-1:0][BOUND_W-1:0] s3_row_hi_q;
+  logic [LANES-1:0][TILE_ACT_W-1:0] s3_activity_q;
+  logic [LANES-1:0][COUNT_W-1:0] s3_count_q;
+  logic [TILE_ACT_W-1:0] s3_tile_activity_q;
+  logic [COUNT_W-1:0] s3_samples_q;
+  logic [LANES-1:0] gate_whole;
+  logic [LANES-1:0] gate_eligible;
+  logic [LANES-1:0][WEIGHT_W-1:0] gate_weight;
+  gate_t gate_q[GATE_FIRST:WIN_DEC_LATENCY-1];
+  gate_t column_arrive_gate;
   logic anchor_take_q;
   mv_component_t [REF_COUNT-1:0] scan_anchor_x_q;
   mv_component_t [REF_COUNT-1:0] scan_anchor_y_q;
@@ -127,11 +215,14 @@ module fme_motion_coarse
 
   // engine metadata
   logic [ENGINE_LATENCY-1:0] engine_meta_valid_q;
-  launch_meta_t engine_meta_q[ENGINE_LATENCY];
-  launch_meta_t launch_engine_meta;
-  launch_meta_t lane_meta;
+  engine_meta_t engine_meta_q[ENGINE_LATENCY];
+  engine_meta_t launch_engine_meta;
+  engine_meta_t lane_meta;
+  logic [LANES-1:0][DEC_TILE-1:0] launch_row_mask;
+  logic [DEC_TILE-1:0] launch_column_mask;
 
   // candidate compare
+  logic [ENGINES-1:0] lane_slot_d;
   logic [ENGINES-1:0] lane_valid_s1;
   coarse_key_t [ENGINES-1:0] lane_key_s1;
   logic [ENGINES-1:0] lane_valid_d;
@@ -141,11 +232,15 @@ module fme_motion_coarse
   logic [ENGINES-1:0][KEY_W-1:0] lane_rank;
   pick_meta_t pick_meta_s1;
   pick_meta_t pick_meta_s2;
+  logic pick_slot_s1;
+  logic pick_slot_s2;
   logic pick_valid_s2;
   coarse_key_t pick_key_s2;
   logic pick_valid_d;
   coarse_key_t pick_key_d;
   coarse_key_t best_q;
+  logic best_valid_q;
+  logic best_take;
   logic done_q;
   logic done_ref_q;
 
@@ -220,10 +315,74 @@ module fme_motion_coarse
       scan_reload_q   <= ctl_coarse_range_x < 6'(DEC_TILE / 2);
       scan_columns_q  <= COLUMN_W'({ctl_coarse_range_x, 1'b0}) + COLUMN_W'(DEC_TILE - 1);
       scan_passes_q   <= 4'(ctl_coarse_range_y[4:1]);
-      for (int i = 0; i < DEC_TILE; i++) begin
-        scan_row_mask_q[i]    <= 5'(i) < ctl_coarse_rows;
-        scan_column_mask_q[i] <= 5'(i) < ctl_coarse_columns;
+      scan_rows_q     <= ctl_coarse_rows;
+      scan_columns_in_q <= ctl_coarse_columns;
+      scan_samples_q  <= COUNT_W'(ctl_coarse_rows) * COUNT_W'(ctl_coarse_columns);
+      scan_dec_width_q  <= ctl_coarse_dec_width;
+      scan_dec_height_q <= ctl_coarse_dec_height;
+    end
+  end
+
+  // Activity table, two tile columns a step from the cycle after the start. It is
+  // complete eight steps later, long before the first candidate column reads it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_step_q <= '0;
+    end else begin
+      build_step_q <= {build_step_q[BUILD_STEPS-1:0], ctl_coarse_start};
+    end
+  end
+
+  always_comb begin
+    build_column = '0;
+    for (int step = 0; step < BUILD_STEPS; step++) begin
+      if (build_step_q[step]) begin
+        build_column = BOUND_W'(step * BUILD_COLUMNS);
       end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < DEC_TILE; i++) begin
+      for (int k = 0; k < BUILD_COLUMNS; k++) begin
+        logic [BOUND_W-1:0] j;
+        logic [SAMPLE_W-1:0] here;
+        logic [SAMPLE_W-1:0] right;
+        logic [SAMPLE_W-1:0] below;
+        j = build_column + BOUND_W'(k);
+        here = scan_tile_q[i][4'(j)];
+        right = scan_tile_q[i][4'(j+BOUND_W'(1))];
+        below = scan_tile_q[(i+1)%DEC_TILE][4'(j)];
+        build_activity[i][k] = '0;
+        if (BOUND_W'(i) < scan_rows_q && j < scan_columns_in_q) begin
+          if (j + BOUND_W'(1) < scan_columns_in_q) begin
+            build_activity[i][k] += ACT_W'((here >= right) ? here - right : right - here);
+          end
+          if (BOUND_W'(i + 1) < scan_rows_q) begin
+            build_activity[i][k] += ACT_W'((here >= below) ? here - below : below - here);
+          end
+        end
+      end
+      build_prefix[i][0] = ((build_column == '0) ? '0 : prefix_q[i][4'(build_column-BOUND_W'(1))]) +
+          ROW_ACT_W'(build_activity[i][0]);
+      for (int k = 1; k < BUILD_COLUMNS; k++) begin
+        build_prefix[i][k] = build_prefix[i][k-1] + ROW_ACT_W'(build_activity[i][k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int step = 0; step < BUILD_STEPS; step++) begin
+      if (build_step_q[step]) begin
+        for (int i = 0; i < DEC_TILE; i++) begin
+          for (int k = 0; k < BUILD_COLUMNS; k++) begin
+            prefix_q[i][step*BUILD_COLUMNS+k] <= build_prefix[i][k];
+          end
+        end
+      end
+    end
+    if (build_step_q[BUILD_STEPS]) begin
+      tile_activity_q <= tile_sum(prefix_q);
     end
   end
 
@@ -276,6 +435,132 @@ module fme_motion_coarse
 
   assign column_arrive = column_valid_q[WIN_DEC_LATENCY-1];
   assign column_arrive_meta = column_meta_q[WIN_DEC_LATENCY-1];
+  assign column_arrive_gate = gate_q[WIN_DEC_LATENCY-1];
+
+  // counted rows and columns of the requested column's candidates
+  function automatic logic [BOUND_W-1:0] bound_low(logic signed [PIC_DIM_W:0] position);
+    if (position >= 0) begin
+      return '0;
+    end else if (position < -(PIC_DIM_W + 1)'(DEC_TILE)) begin
+      return BOUND_W'(DEC_TILE);
+    end else begin
+      return BOUND_W'(-position);
+    end
+  endfunction
+
+  function automatic logic [BOUND_W-1:0] bound_high(logic signed [PIC_DIM_W:0] left,
+                                                    logic [BOUND_W-1:0] size,
+                                                    logic [BOUND_W-1:0] low);
+    logic [BOUND_W-1:0] high;
+    if (left <= 0) begin
+      high = '0;
+    end else if (left >= (PIC_DIM_W + 1)'(size)) begin
+      high = size;
+    end else begin
+      high = BOUND_W'(left);
+    end
+    return (high < low) ? low : high;
+  endfunction
+
+  always_comb begin
+    logic signed [PIC_DIM_W:0] column_position;
+    logic signed [PIC_DIM_W:0] row_position;
+    column_position = (PIC_DIM_W + 1)'(scan_origin_x_q) + (PIC_DIM_W + 1)'(scan_dx);
+    bound_column_lo = bound_low(column_position);
+    bound_column_hi = bound_high((PIC_DIM_W + 1)'({1'b0, scan_dec_width_q}) - column_position,
+                                 scan_columns_in_q, bound_column_lo);
+    for (int e = 0; e < LANES; e++) begin
+      row_position = (PIC_DIM_W + 1)'(scan_origin_y_q) + (PIC_DIM_W + 1)'(scan_dy_base) +
+          (PIC_DIM_W + 1)'(e);
+      bound_row_lo[e] = bound_low(row_position);
+      bound_row_hi[e] = bound_high((PIC_DIM_W + 1)'({1'b0, scan_dec_height_q}) - row_position,
+                                   scan_rows_q, bound_row_lo[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_column_lo_q <= bound_column_lo;
+    s1_column_hi_q <= bound_column_hi;
+    s1_row_lo_q    <= bound_row_lo;
+    s1_row_hi_q    <= bound_row_hi;
+  end
+
+  // row activities over the counted columns, and the counts
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < DEC_TILE; i++) begin
+      logic [ROW_ACT_W-1:0] upper;
+      logic [ROW_ACT_W-1:0] lower;
+      upper = (s1_column_hi_q == '0) ? '0 : prefix_q[i][4'(s1_column_hi_q-BOUND_W'(1))];
+      lower = (s1_column_lo_q == '0) ? '0 : prefix_q[i][4'(s1_column_lo_q-BOUND_W'(1))];
+      s2_row_activity_q[i] <= upper - lower;
+    end
+    for (int e = 0; e < LANES; e++) begin
+      s2_count_q[e] <= COUNT_W'(s1_row_hi_q[e] - s1_row_lo_q[e]) *
+          COUNT_W'(s1_column_hi_q - s1_column_lo_q);
+    end
+    s2_column_lo_q     <= s1_column_lo_q;
+    s2_column_hi_q     <= s1_column_hi_q;
+    s2_row_lo_q        <= s1_row_lo_q;
+    s2_row_hi_q        <= s1_row_hi_q;
+    s2_tile_activity_q <= tile_activity_q;
+    s2_samples_q       <= scan_samples_q;
+  end
+
+  // activity of each lane's counted rows
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < LANES; e++) begin
+      logic [TILE_ACT_W-1:0] sum;
+      sum = '0;
+      for (int i = 0; i < DEC_TILE; i++) begin
+        if (BOUND_W'(i) >= s2_row_lo_q[e] && BOUND_W'(i) < s2_row_hi_q[e]) begin
+          sum += TILE_ACT_W'(s2_row_activity_q[i]);
+        end
+      end
+      s3_activity_q[e] <= sum;
+    end
+    s3_count_q         <= s2_count_q;
+    s3_column_lo_q     <= s2_column_lo_q;
+    s3_column_hi_q     <= s2_column_hi_q;
+    s3_row_lo_q        <= s2_row_lo_q;
+    s3_row_hi_q        <= s2_row_hi_q;
+    s3_tile_activity_q <= s2_tile_activity_q;
+    s3_samples_q       <= s2_samples_q;
+  end
+
+  // eligibility and weight
+  for (genvar e = 0; e < LANES; e++) begin : g_gate
+    logic [COUNT_W+TILE_ACT_W+1:0] counted_activity;
+    logic [COUNT_W+TILE_ACT_W+1:0] tile_activity;
+
+    assign counted_activity = (COUNT_W + TILE_ACT_W + 2)'(s3_samples_q) *
+        (COUNT_W + TILE_ACT_W + 2)'(s3_activity_q[e]) * 4;
+    assign tile_activity = (COUNT_W + TILE_ACT_W + 2)'(s3_count_q[e]) *
+        (COUNT_W + TILE_ACT_W + 2)'(s3_tile_activity_q) * 3;
+    assign gate_whole[e] = s3_count_q[e] == s3_samples_q;
+    assign gate_eligible[e] = gate_whole[e] || ((s3_count_q[e] >= COUNT_W'(16)) &&
+        ({s3_count_q[e], 3'b0} >= (COUNT_W + 3)'(s3_samples_q)) &&
+        (counted_activity >= tile_activity));
+
+    fme_motion_coarse_weight u_weight (
+        .weight_count(s3_count_q[e]),
+        .weight_whole(gate_whole[e]),
+        .weight_value(gate_weight[e])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    gate_q[GATE_FIRST] <= '{
+        column_lo: s3_column_lo_q,
+        column_hi: s3_column_hi_q,
+        row_lo: s3_row_lo_q,
+        row_hi: s3_row_hi_q,
+        eligible: gate_eligible,
+        weight: gate_weight
+    };
+    for (int s = GATE_FIRST + 1; s < WIN_DEC_LATENCY; s++) begin
+      gate_q[s] <= gate_q[s-1];
+    end
+  end
 
   // reference register, one column per arrival or one pass of rows at a turn
   always_ff @(posedge clk) begin
@@ -316,6 +601,7 @@ module fme_motion_coarse
       launch_meta_q.dy_base <= column_arrive_meta.dy_base;
       launch_meta_q.lanes   <= column_arrive_meta.lanes;
       launch_meta_q.lane    <= '0;
+      launch_meta_q.gate    <= column_arrive_gate;
     end else if (launch_active_q) begin
       launch_meta_q.lane <= launch_meta_q.lane + 2'd1;
     end
@@ -334,10 +620,27 @@ module fme_motion_coarse
     end
   end
 
+  // masks of the counted samples
+  always_comb begin
+    for (int j = 0; j < DEC_TILE; j++) begin
+      launch_column_mask[j] = (BOUND_W'(j) >= launch_meta_q.gate.column_lo) &&
+          (BOUND_W'(j) < launch_meta_q.gate.column_hi);
+    end
+    for (int e = 0; e < LANES; e++) begin
+      for (int i = 0; i < DEC_TILE; i++) begin
+        launch_row_mask[e][i] = (BOUND_W'(i) >= launch_meta_q.gate.row_lo[e]) &&
+            (BOUND_W'(i) < launch_meta_q.gate.row_hi[e]);
+      end
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      coarse_engine_row_mask[e] = (ENGINES > 1) ? launch_row_mask[e] :
+          launch_row_mask[launch_meta_q.lane];
+    end
+  end
+
   assign coarse_engine_valid = launch_active_q;
   assign coarse_engine_source = scan_tile_q;
-  assign coarse_engine_row_mask = scan_row_mask_q;
-  assign coarse_engine_column_mask = scan_column_mask_q;
+  assign coarse_engine_column_mask = launch_column_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,9 +652,17 @@ module fme_motion_coarse
 
   // one engine marks only its first and last lanes
   always_comb begin
-    launch_engine_meta = launch_meta_q;
-    launch_engine_meta.first = launch_meta_q.first && (launch_meta_q.lane == '0);
-    launch_engine_meta.last = launch_meta_q.last && launch_last;
+    launch_engine_meta = '{
+        ref_sel: launch_meta_q.ref_sel,
+        first: launch_meta_q.first && (launch_meta_q.lane == '0),
+        last: launch_meta_q.last && launch_last,
+        dx: launch_meta_q.dx,
+        dy_base: launch_meta_q.dy_base,
+        lanes: launch_meta_q.lanes,
+        lane: launch_meta_q.lane,
+        eligible: launch_meta_q.gate.eligible,
+        weight: launch_meta_q.gate.weight
+    };
   end
 
   always_ff @(posedge clk) begin
@@ -381,10 +692,13 @@ module fme_motion_coarse
 
     always_comb begin
       logic [1:0] lane;
+      logic [SAD_W-1:0] sad;
       lane = (ENGINES > 1) ? 2'(e) : lane_meta.lane;
-      lane_valid_d[e] = engine_meta_valid_q[ENGINE_LATENCY-1] && (3'(lane) < lane_meta.lanes);
-      lane_key_d[e].sad = SAD_W'(engine_coarse_sad[e][0]) + SAD_W'(engine_coarse_sad[e][1]) +
+      lane_slot_d[e] = engine_meta_valid_q[ENGINE_LATENCY-1] && (3'(lane) < lane_meta.lanes);
+      lane_valid_d[e] = lane_slot_d[e] && lane_meta.eligible[lane];
+      sad = SAD_W'(engine_coarse_sad[e][0]) + SAD_W'(engine_coarse_sad[e][1]) +
           SAD_W'(engine_coarse_sad[e][2]) + SAD_W'(engine_coarse_sad[e][3]);
+      lane_key_d[e].score = SCORE_W'(SCORE_W'(sad) * SCORE_W'(lane_meta.weight[lane]));
       lane_key_d[e].rank = lane_rank[e];
       lane_key_d[e].dx = lane_dx[e];
       lane_key_d[e].dy = lane_dy[e];
@@ -394,8 +708,10 @@ module fme_motion_coarse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid_s1 <= '0;
+      pick_slot_s1  <= 1'b0;
     end else begin
       lane_valid_s1 <= lane_valid_d;
+      pick_slot_s1  <= engine_meta_valid_q[ENGINE_LATENCY-1];
     end
   end
 
@@ -405,7 +721,7 @@ module fme_motion_coarse
   end
 
   // least key of the lanes, as a two-level tree
-  function automatic logic key_less(logic [SAD_W+KEY_W-1:0] left, logic [SAD_W+KEY_W-1:0] right);
+  function automatic logic key_less(logic [SCORE_W+KEY_W-1:0] left, logic [SCORE_W+KEY_W-1:0] right);
     return left < right;
   endfunction
 
@@ -416,10 +732,10 @@ module fme_motion_coarse
     always_comb begin
       logic        [1:0]                  pair_valid;
       coarse_key_t [1:0]                  pair_key;
-      logic        [3:0][SAD_W+KEY_W-1:0] lane_order;
-      logic        [1:0][SAD_W+KEY_W-1:0] pair_order;
+      logic        [3:0][SCORE_W+KEY_W-1:0] lane_order;
+      logic        [1:0][SCORE_W+KEY_W-1:0] pair_order;
       for (int e = 0; e < 4; e++) begin
-        lane_order[e] = {lane_key_s1[e].sad, lane_key_s1[e].rank};
+        lane_order[e] = {lane_key_s1[e].score, lane_key_s1[e].rank};
       end
       for (int h = 0; h < 2; h++) begin
         pair_valid[h] = lane_valid_s1[2*h] || lane_valid_s1[2*h+1];
@@ -430,7 +746,7 @@ module fme_motion_coarse
         end else begin
           pair_key[h] = lane_key_s1[2*h];
         end
-        pair_order[h] = {pair_key[h].sad, pair_key[h].rank};
+        pair_order[h] = {pair_key[h].score, pair_key[h].rank};
       end
       pick_valid_d = |pair_valid;
       if (pair_valid[1] && (!pair_valid[0] || key_less(pair_order[1], pair_order[0]))) begin
@@ -444,8 +760,10 @@ module fme_motion_coarse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_s2 <= 1'b0;
+      pick_slot_s2  <= 1'b0;
     end else begin
       pick_valid_s2 <= pick_valid_d;
+      pick_slot_s2  <= pick_slot_s1;
     end
   end
 
@@ -454,11 +772,22 @@ module fme_motion_coarse
     pick_meta_s2 <= pick_meta_s1;
   end
 
-  // Running best, restarted by the first candidate of each search, so the next search can
-  // start while this one drains. The done pulse shows the final best of its own search.
+  // Running best, restarted by the first column of each search, so the next search can
+  // start while this one drains. A column whose lanes are all ineligible still restarts it
+  // and still ends the search. The done pulse shows the final best of its own search.
+  assign best_take = pick_valid_s2 && (pick_meta_s2.first || !best_valid_q ||
+      ({pick_key_s2.score, pick_key_s2.rank} < {best_q.score, best_q.rank}));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid_q <= 1'b0;
+    end else if (pick_slot_s2) begin
+      best_valid_q <= pick_valid_s2 || (best_valid_q && !pick_meta_s2.first);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (pick_valid_s2 && (pick_meta_s2.first ||
-        ({pick_key_s2.sad, pick_key_s2.rank} < {best_q.sad, best_q.rank}))) begin
+    if (best_take) begin
       best_q <= pick_key_s2;
     end
   end
@@ -468,7 +797,7 @@ module fme_motion_coarse
       done_q     <= 1'b0;
       done_ref_q <= 1'b0;
     end else begin
-      done_q     <= pick_valid_s2 && pick_meta_s2.last;
+      done_q     <= pick_slot_s2 && pick_meta_s2.last;
       done_ref_q <= pick_meta_s2.ref_sel;
     end
   end

@@ -45,6 +45,10 @@ module tb_fme_motion;
   expect_part_t expect_part[CTU_MAX][2][PART_COUNT];
   int expect_anchor[CTU_MAX][2][2];
   int expect_coarse[CTU_MAX][2][2];
+  int coarse_tile[CTU_MAX][16][16];
+  int gate_decides;
+  int weight_decides;
+  int partial_wins;
   int part_rect[PART_COUNT][4];
   case_t cur;
   int pic_cols;
@@ -176,6 +180,77 @@ module tb_fme_motion;
         32 * (by / 4);
   endfunction
 
+  function automatic int isqrt(int value);
+    /* verilator no_inline_task */
+    longint root;
+    root = 0;
+    for (longint step = 1 << 15; step > 0; step = step >> 1) begin
+      if ((root + step) * (root + step) <= longint'(value)) root += step;
+    end
+    return int'(root);
+  endfunction
+
+  function automatic int coarse_weight(int count, bit whole);
+    /* verilator no_inline_task */
+    return whole ? (1 << 20) / (16 * count) :
+        (1 << 20) / (16 * count - (isqrt(1024 * count - 1) + 1));
+  endfunction
+
+  // counted SAD, sample count and activity test of one coarse candidate
+  function automatic void coarse_candidate(int ctu, int r, int dx, int dy, output int sad,
+                                           output int count, output int total,
+                                           output bit active);
+    /* verilator no_inline_task */
+    int cx, cy, rows, cols, u0, v0, r0, r1, c0, c1;
+    longint activity, counted;
+    cx    = ctu % pic_cols;
+    cy    = ctu / pic_cols;
+    cols  = ((cur.width - 64 * cx < 64) ? cur.width - 64 * cx : 64) / 4;
+    rows  = ((cur.height - 64 * cy < 64) ? cur.height - 64 * cy : 64) / 4;
+    u0    = 16 * cx + dx;
+    v0    = 16 * cy + dy;
+    r0    = (-v0 > 0) ? -v0 : 0;
+    r1    = (cur.height / 4 - v0 < rows) ? cur.height / 4 - v0 : rows;
+    c0    = (-u0 > 0) ? -u0 : 0;
+    c1    = (cur.width / 4 - u0 < cols) ? cur.width / 4 - u0 : cols;
+    count = (r1 > r0 && c1 > c0) ? (r1 - r0) * (c1 - c0) : 0;
+    total = rows * cols;
+    sad   = 0;
+    activity = 0;
+    counted = 0;
+    for (int i = 0; i < rows; i++) begin
+      for (int j = 0; j < cols; j++) begin
+        int a;
+        a = 0;
+        if (j + 1 < cols) a += abs_value(coarse_tile[ctu][i][j] - coarse_tile[ctu][i][j+1]);
+        if (i + 1 < rows) a += abs_value(coarse_tile[ctu][i][j] - coarse_tile[ctu][i+1][j]);
+        activity += longint'(a);
+        if (i >= r0 && i < r1 && j >= c0 && j < c1) begin
+          counted += longint'(a);
+          sad += abs_value(coarse_tile[ctu][i][j] - reference_dec[r][v0+i][u0+j]);
+        end
+      end
+    end
+    active = 4 * longint'(total) * counted >= 3 * longint'(count) * activity;
+  endfunction
+
+  // coarse score of one candidate, -1 when it is not eligible
+  function automatic int coarse_score(int ctu, int r, int dx, int dy);
+    /* verilator no_inline_task */
+    int sad, count, total;
+    bit active;
+    coarse_candidate(ctu, r, dx, dy, sad, count, total, active);
+    if (count == total) return sad * coarse_weight(count, 1'b1);
+    if (count < 16 || 8 * count < total || !active) return -1;
+    return sad * coarse_weight(count, 1'b0);
+  endfunction
+
+  // textured 4x4 blocks whose column 7 repeats column 0
+  function automatic int tie_block(int i, int j);
+    /* verilator no_inline_task */
+    return 150 + (37 * i + 101 * (j % 7) + 53 * ((i * (j % 7)) % 7)) % 700;
+  endfunction
+
   // tie-break of the algorithm specification
   function automatic bit better(int sad, int vx, int vy, int best_sad, int best_x, int best_y,
                                 int ax, int ay);
@@ -240,8 +315,15 @@ module tb_fme_motion;
     h   = (cur.height - y0 < 64) ? cur.height - y0 : 64;
     crx = cur.range_x / 4;
     cry = cur.range_y / 4;
+    for (int i = 0; i < 16; i++) begin
+      for (int j = 0; j < 16; j++) begin
+        coarse_tile[ctu][i][j] = dec_tile_sample(cx, cy, i, j);
+      end
+    end
     for (int r = 0; r < 2; r++) begin
-      int ax, ay, cbx, cby, best, count;
+      int ax, ay, cbx, cby, best;
+      bit best_whole;
+      int ungated_best, ungated_x, ungated_y, flat_best, flat_x, flat_y;
       int spatial_x[4];
       int spatial_y[4];
       bit spatial_ok[4];
@@ -272,26 +354,53 @@ module tb_fme_motion;
       expect_anchor[ctu][r] = '{ax, ay};
 
       // coarse search
+      // The same pass also finds the winners without the activity gate and with the whole
+      // weight on partial candidates, so the directed cases can show that both decide.
       best = -1;
       cbx = 0;
       cby = 0;
+      best_whole = 1'b1;
+      ungated_best = -1;
+      ungated_x = 0;
+      ungated_y = 0;
+      flat_best = -1;
+      flat_x = 0;
+      flat_y = 0;
       for (int dy = -cry; dy <= cry; dy++) begin
         for (int dx = -crx; dx <= crx; dx++) begin
-          int sad;
-          sad = 0;
-          for (int i = 0; i < h / 4; i++) begin
-            for (int j = 0; j < w / 4; j++) begin
-              sad += abs_value(dec_tile_sample(cx, cy, i, j) -
-                               dec_sample(r, 16 * cx + j + dx, 16 * cy + i + dy));
+          int sad, count, total, score, flat_score;
+          bit active, whole, sized;
+          coarse_candidate(ctu, r, dx, dy, sad, count, total, active);
+          whole = count == total;
+          sized = count >= 16 && 8 * count >= total;
+          if (!whole && !sized) continue;
+          score = sad * coarse_weight(count, whole);
+          flat_score = sad * coarse_weight(count, 1'b1);
+          if (whole || active) begin
+            if (best < 0 || better(score, dx, dy, best, cbx, cby, asr2(ax), asr2(ay))) begin
+              best = score;
+              cbx  = dx;
+              cby  = dy;
+              best_whole = whole;
+            end
+            if (flat_best < 0 ||
+                better(flat_score, dx, dy, flat_best, flat_x, flat_y, asr2(ax), asr2(ay))) begin
+              flat_best = flat_score;
+              flat_x = dx;
+              flat_y = dy;
             end
           end
-          if (best < 0 || better(sad, dx, dy, best, cbx, cby, asr2(ax), asr2(ay))) begin
-            best = sad;
-            cbx  = dx;
-            cby  = dy;
+          if (ungated_best < 0 ||
+              better(score, dx, dy, ungated_best, ungated_x, ungated_y, asr2(ax), asr2(ay))) begin
+            ungated_best = score;
+            ungated_x = dx;
+            ungated_y = dy;
           end
         end
       end
+      if (ungated_x != cbx || ungated_y != cby) gate_decides++;
+      if (flat_x != cbx || flat_y != cby) weight_decides++;
+      if (!best_whole) partial_wins++;
 
       expect_coarse[ctu][r] = '{cbx, cby};
 
@@ -473,6 +582,21 @@ module tb_fme_motion;
             // sample pairs that sum to 1024, so every decimated sample is 512
             5: value = (x % 2 == 0) ? 512 + (noise[y][x/2] - 512) * 3 / 4 :
                                       512 - (noise[y][x/2] - 512) * 3 / 4;
+            // texture that repeats every 8 samples, so the decimated plane repeats every 2
+            7: value = 200 + noise[y%8][x%8] * 600 / 1024;
+            // The plane right of u = 16 is the source's right CTU raised by 17 (25 on one
+            // sample, 8 on the last column), so that CTU's whole SAD of 2,040 and the SAD of
+            // 128 on its one-column window at dx = 7 score 1,044,480 and 1,048,576. The
+            // second reference raises the last column by 4 only, and that window of 16
+            // samples wins.
+            8: begin
+              if (x < 64) begin
+                value = 100 + noise[y/4][x/4] * 800 / 1024;
+              end else begin
+                value = tie_block(y / 4, x / 4 - 16) +
+                    ((x / 4 == 23) ? 8 - 4 * r : ((x / 4 == 16 && y < 4) ? 25 : 17));
+              end
+            end
             default: begin
               value = 0;
               for (int a = -2; a <= 2; a++) begin
@@ -482,6 +606,8 @@ module tb_fme_motion;
               end
               value = value / 25;
               value = clamp((value - 512) * 4 + 512, 0, 1023);
+              // flat bands along the left and right edges
+              if (cur.pattern == 6 && (x < 32 || x >= cur.width - 32)) value = 512;
             end
           endcase
           reference_picture[r][y][x] = value;
@@ -496,6 +622,26 @@ module tb_fme_motion;
           1: source_picture[y][x] = next_random(1024);
           2: source_picture[y][x] = (x < 96) ? 200 : 800;
           4: source_picture[y][x] = luma(0, x + 1, y + 1);
+          // Each edge CTU is half texture and, on its inner half, as flat as the reference's
+          // edge band, so only partial windows flatter than the tile match that half.
+          6: begin
+            if (x < 32) begin
+              source_picture[y][x] = luma(0, x + 64, y);
+            end else if (x >= cur.width - 32) begin
+              source_picture[y][x] = luma(0, x - 64, y);
+            end else if (x < 64 || x >= cur.width - 64) begin
+              source_picture[y][x] = 512;
+            end else begin
+              source_picture[y][x] =
+                  clamp(luma(0, x + motion_x[k], y + motion_y[k]) + next_random(9) - 4, 0, 1023);
+            end
+          end
+          // Decimated noise of -8 to 8 on every sample and an offset on the outer decimated
+          // column, 8 on the left and 40 on the right, which a partial window two columns in
+          // leaves out. The whole window wins on the left, the partial one on the right.
+          7: source_picture[y][x] = luma(0, x, y) + noise[y/4][x/4] % 17 - 8 +
+              ((x < 4) ? 8 : 0) + ((x >= cur.width - 4) ? 40 : 0);
+          8: source_picture[y][x] = (x < 64) ? next_random(1024) : tie_block(y / 4, x / 4 - 16);
           default:
           source_picture[y][x] =
               clamp(luma(0, x + motion_x[k], y + motion_y[k]) + next_random(9) - 4, 0, 1023);
@@ -787,6 +933,14 @@ module tb_fme_motion;
               ctu);
       compare($sformatf("ref %0d coarse y", r), int'(dut.coarse_best_y), expect_coarse[ctu][r][1],
               ctu);
+      if ((int'(dut.coarse_best_x) != expect_coarse[ctu][r][0] ||
+           int'(dut.coarse_best_y) != expect_coarse[ctu][r][1]) && case_errors <= 10) begin
+        $display("  ref %0d coarse best (%0d, %0d) score %0d, model (%0d, %0d) score %0d", r,
+                 int'(dut.coarse_best_x), int'(dut.coarse_best_y),
+                 coarse_score(ctu, r, int'(dut.coarse_best_x), int'(dut.coarse_best_y)),
+                 expect_coarse[ctu][r][0], expect_coarse[ctu][r][1],
+                 coarse_score(ctu, r, expect_coarse[ctu][r][0], expect_coarse[ctu][r][1]));
+      end
       coarse_seen++;
     end
   end
@@ -878,8 +1032,28 @@ module tb_fme_motion;
     pic_rows = (cur.height + 63) / 64;
     pic_ctus = pic_cols * pic_rows;
     make_pictures();
+    gate_decides = 0;
+    weight_decides = 0;
+    partial_wins = 0;
     for (int k = 0; k < pic_ctus; k++) begin
       model_ctu(k);
+    end
+    if (cur.pattern == 6 && gate_decides == 0) begin
+      $display("ERROR %s: the activity gate decides no coarse search", cur.name);
+      errors++;
+    end
+    // right CTU: a near tie on the first reference, the one-column window on the second
+    if (cur.pattern == 8 && (expect_coarse[1][0][0] != 0 || expect_coarse[1][1][0] != 7 ||
+                             coarse_score(1, 0, 7, 0) < 0 ||
+                             100 * (coarse_score(1, 0, 7, 0) - coarse_score(1, 0, 0, 0)) >=
+                             coarse_score(1, 0, 7, 0))) begin
+      $display("ERROR %s: no near tie of the whole and the one-column window", cur.name);
+      errors++;
+    end
+    if (cur.pattern == 7 && (weight_decides == 0 || partial_wins == 0)) begin
+      $display("ERROR %s: the partial weight decides %0d coarse searches, partial wins %0d",
+               cur.name, weight_decides, partial_wins);
+      errors++;
     end
     job_slot_cfg[slot] = '0;
     job_slot_cfg[slot].cfg.width = PIC_DIM_W'(cur.width);
@@ -946,6 +1120,8 @@ module tb_fme_motion;
         "case %-14s %0dx%0d range %0dx%0d refs %b colmv %0d: %0d CTUs, cycles per CTU mean %0d max %0d",
         cur.name, cur.width, cur.height, cur.range_x, cur.range_y, cur.ref_use, cur.colmv_use,
         pic_ctus, (pic_ctus > 1) ? interval_sum / (pic_ctus - 1) : 0, interval_max);
+    $display("  coarse: %0d partial winners, gate decides %0d, partial weight decides %0d",
+             partial_wins, gate_decides, weight_decides);
     if (case_errors != 0) begin
       $display("case %s: %0d errors", cur.name, case_errors);
     end
@@ -1008,6 +1184,11 @@ module tb_fme_motion;
     cases.push_back('{"range_y_36", 64, 64, 8, 36, 2'b01, 0, 0, 23, 0, 0});
     cases.push_back('{"narrow_x", 128, 120, 4, 20, 2'b01, 0, 0, 24, 0, 1});
     cases.push_back('{"bottom_row", 128, 64, 32, 28, 2'b11, 0, 0, 25, 1, 0});
+
+    // coarse windows that reach outside the reference
+    cases.push_back('{"edge_gate", 192, 64, 64, 8, 2'b11, 0, 6, 28, 0, 1});
+    cases.push_back('{"edge_weight", 192, 128, 16, 8, 2'b11, 1, 7, 29, 1, 0});
+    cases.push_back('{"edge_weight_tie", 96, 64, 28, 0, 2'b11, 0, 8, 39, 0, 0});
 
     // passes that end short of four rows, narrow columns and the last row of the range
     for (int s = 0; s < 8; s++) begin
