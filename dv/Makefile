@@ -25,7 +25,8 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      stale_epoch register_port all_contexts_busy write_error_read_error write_error_abort \
                      write_error_dependency write_first_read_error write_first_abort read_error_second_last \
                      abort_all_started window_step0_narrow window_zero_limit window_seq_wrap \
-                     window_ring_share window_ring_cut
+                     window_ring_share window_ring_cut coarse_partial_noise coarse_activity_gate \
+                     coarse_tiny_ctus
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -65,8 +66,10 @@ PERF_CYCLES_small ?= 10000
 
 # measurement cases short enough for make test, and the release measurements of make perf
 PERF_QUICK_large   ?= narrow_column switch_2160_1080 wide_pan window_step0_wide wide_sustained \
-                      window_alternating
-PERF_QUICK_small   ?= narrow_column
+                      window_alternating $(TRUTH_QUICK)
+PERF_QUICK_small   ?= narrow_column $(TRUTH_QUICK)
+# two truth clips, one noise and one smooth still, that make test runs as well
+TRUTH_QUICK ?= truth_noise_30_2_seed1 truth_smooth_n120_n52_seed1
 # true displacement on noise and smooth stills at displacements off the 4-sample grid and near
 # the range limits, two stills each
 TRUTH_CLIPS ?= truth_noise_30_2_seed1 truth_noise_30_2_seed2 truth_noise_n61_n7_seed1 \
@@ -106,10 +109,7 @@ PERF_ARGS_window_alternating  = +sustained_after=1 $(PERF_HELD)
 $(foreach clip,$(TRUTH_CLIPS),$(eval PERF_ARGS_$(clip) = $$(PERF_TRUTH)))
 
 # failing measurements kept in, each also a known issue in the README
-PERF_KNOWN ?= $(foreach build,large small,$(addprefix perf-$(build)-,truth_noise_30_2_seed1 truth_noise_30_2_seed2 \
-                truth_noise_n61_n7_seed2 truth_noise_13_45_seed1 truth_noise_n120_n52_seed1 truth_noise_n120_n52_seed2 \
-                truth_noise_512x256_30_2_seed1 truth_smooth_13_45_seed1 truth_smooth_13_45_seed2))
-PERF_KNOWN += perf-large-perf_contexts_rows2 perf-large-perf_contexts_rows3
+PERF_KNOWN ?= perf-large-perf_contexts_rows2 perf-large-perf_contexts_rows3
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
 # reference, the same case without the retune, with the memory and notify port held to fixed
@@ -292,12 +292,13 @@ event-small-$(RANDOM_STATE_CASE)-random-state: generate-$(RANDOM_STATE_CASE)
 # measurement cases, "perf-<build>-<case>", short ones in test and the release ones in perf
 PERF_QUICK_STEPS   = $(foreach build,$(PERF_BUILDS),$(addprefix perf-$(build)-,$(PERF_QUICK_$(build))))
 PERF_RELEASE_STEPS = $(foreach build,$(PERF_BUILDS),$(addprefix perf-$(build)-,$(PERF_RELEASE_$(build))))
+PERF_STEPS         = $(sort $(PERF_QUICK_STEPS) $(PERF_RELEASE_STEPS))
 
 perf-quick: $(PERF_QUICK_STEPS)
 
 perf-release: $(PERF_RELEASE_STEPS)
 
-$(PERF_QUICK_STEPS) $(PERF_RELEASE_STEPS): perf-%: verilate-$$(call step_build,$$*) generate-$$(call step_case,$$*)
+$(PERF_STEPS): perf-%: verilate-$$(call step_build,$$*) generate-$$(call step_case,$$*)
 	@cd $(ROOT) && $(foreach build,$(call step_build,$*),$(foreach case,$(call step_case,$*), \
 	  MEASURE_TARGET="$(if $(filter $(case),$(PERF_RELEASE_$(build))),make -C dv perf,make test), $(build) build" \
 	  $(STEP) $@ $(TESTS_DIR)/$(case)/perf-$(build).log tb \
