@@ -215,7 +215,9 @@ column ``C - 1`` or row ``R - 1`` of the tile is 0. ``A`` is the sum of
 ``a`` over the tile and ``An(dx, dy)`` its sum over the counted samples.
 
 A candidate is *eligible* when it is whole, or when it is partial with ``n >=
-16``, ``8 n >= T`` and ``4 T An(dx, dy) >= 3 n A``. Its weight is::
+16``, ``8 n >= T`` and ``4 T An(dx, dy) >= 3 n A``. Only eligible
+candidates are weighted, so a partial weight is taken for ``n >= 16`` alone.
+The weight is::
 
   L(n) = floor(2^20 / (16 n))                                whole
   L(n) = floor(2^20 / (16 n - (isqrt(1024 n - 1) + 1)))      partial

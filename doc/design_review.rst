@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. Each row gives the failing case
 they showed, its severity, the fix taken into the design, and the test or run
 that covers it. Rows 11 to 15 come from a second reading of the plan against
-the requirements. Every test named here runs in ``make test`` unless the row
-names another target.
+the requirements. Rows 53 to 60 come from a reading of the new coarse search
+rule against the requirements. Every test named here runs in ``make test``
+unless the row names another target.
 
 Findings
 --------
@@ -730,8 +731,9 @@ Faults found in the released design
 -----------------------------------
 
 Runs against the released design found the faults of rows 43 to 47. Rows 43,
-44, 46 and 47 are fixed. Row 45 is a miss of the requirements' target that
-the algorithm as specified cannot meet, and stands as a known issue.
+44, 46 and 47 are fixed. Row 45 was a miss of the requirements' target that
+the algorithm as then specified could not meet. Its fix is a new coarse
+search rule, whose review gave rows 53 to 60.
 
 .. list-table::
    :header-rows: 1
@@ -774,13 +776,14 @@ the algorithm as specified cannot meet, and stands as a known issue.
      - Noise and smooth pans off the 4-sample grid or near the range limits:
        as few as 20% of textured blocks at the true displacement.
      - medium
-     - None yet. The coarse best of the decimated planes misses on noise
-       and near the edges. A coarse comparison that leaves samples outside
-       the reference out and gates windows that reach outside by their
-       counted samples and source activity met 98% on all 22 clips in a
-       copy of the model, and is not built.
-     - The 22 truth clips of ``make -C dv perf``, nine of them known
-       failures.
+     - The coarse SAD leaves out reference samples outside the decimated
+       plane, and a window that reaches outside competes by its SAD per
+       counted sample, raised for small counts, only when enough of its
+       samples are counted and they carry enough source activity
+       (Algorithm specification, section Coarse search).
+     - The 22 truth clips of ``make -C dv perf``, the reference model's
+       unit test (``dv/model/test_model.py``), and the top-level cases
+       coarse_partial_noise, coarse_activity_gate and coarse_tiny_ctus.
    * - 46
      - The layouts took 100 ps as every input's minimum delay, counting the
        clock insertion twice once the port delays follow a register of the
@@ -898,3 +901,80 @@ the ring of 200 rows is a multiple of 4; one-row pictures on the decimated
 ring at slots 0, 1, 2 and 0; and circular waits on credits, which cannot
 form because a step-0 gate waits only on older pictures whose items were
 all raised before.
+
+Coarse search rule
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 53
+     - The rule still misses the 98% target on the 3840x64 pan shifted 30
+       rows down, a picture of one CTU row where windows of half the tile
+       height that reach past the reference win by chance, and on the
+       test-pattern pan, where only exact SAD ties are lost.
+     - medium
+     - None yet.
+     - Listed as known issues.
+   * - 54
+     - The True displacement section of the algorithm specification counts
+       only the blocks whose true match lies wholly inside the reference,
+       a narrower set than the textured 8x8 blocks that the requirements
+       name.
+     - low
+     - None. The section states the definition it uses.
+     - The truth clips of ``make -C dv perf``.
+   * - 55
+     - ``L(n)`` of a partial window has a zero or negative divisor for
+       ``n <= 4``. The rule applies ``L`` to eligible candidates alone,
+       whose ``n`` is 16 or more, but the specification does not say so.
+     - low
+     - The specification says that ``L`` is taken of eligible candidates
+       only.
+     - The eligibility boundary tests of the reference model's unit test.
+   * - 56
+     - Nothing shows that the gate pipeline adds no cycle to the coarse
+       search or that it meets the clock.
+     - medium
+     - The gate runs beside the column pipeline, within the window's
+       decimated read latency.
+     - The engine-cycle budget of the motion unit testbench, and ``make
+       pnr`` of fme_motion_coarse and fme_motion.
+   * - 57
+     - The activity table is built again when the second reference's
+       search starts. Both searches of a CTU take the same tile, so the
+       rebuild writes the values the table already holds.
+     - low
+     - The coarse checker asserts that no gate read of the table falls in
+       a rebuild (``coarse_table_stable_a``), so a rebuild never changes a
+       value that a search reads.
+     - The coarse checker, bound in every top-level case and in the motion
+       unit testbench.
+   * - 58
+     - The counted rows depend on ``dy``, which differs from lane to lane,
+       so one row mask shared by the engines of a column would count the
+       wrong rows.
+     - medium
+     - Each engine lane takes a row mask of its own.
+     - The top-level cases coarse_partial_noise, coarse_activity_gate and
+       coarse_tiny_ctus, and the motion unit testbench.
+   * - 59
+     - The anchor and the spatial and co-located predictors are vectors
+       refined over the clamped full-resolution reference, so the
+       refinement still sees the repeated edge samples.
+     - low
+     - None. The refinement rule is unchanged, and its share is measured.
+     - The truth clips of ``make -C dv perf``.
+   * - 60
+     - The change leaves stale text in the Coarse search and SAD engine
+       sections and the storage table of the microarchitecture, the
+       README, the test plan and row 45.
+     - low
+     - Updated with the change.
+     - This document set.

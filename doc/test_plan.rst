@@ -21,7 +21,8 @@ Features and tests
 ------------------
 
 In the test column a case name stands for that top-level case in ``make
-test`` at both builds, and a unit name for that unit's testbench. A feature
+test`` at both builds, a unit name for that unit's testbench, and model for
+the reference model's unit test (``dv/model/test_model.py``). A feature
 whose test column reads none has no directed test.
 
 ===============================================  ==========================  ====================================
@@ -93,6 +94,20 @@ full-resolution read held for a waiting fill     window (full_busy),         non
 decimated read held for a waiting tile           window (dec_busy),          none
                                                  motion (dec_held cases)
 coarse search's longest run of reads (270)       motion (longest_run)        none
+coarse SAD of the counted samples alone, for     model, motion,              none
+windows reaching past the reference's            coarse_partial_noise,
+decimated plane                                  coarse_tiny_ctus
+coarse eligibility of partial windows (counted   model, motion,              none
+samples, share of the tile, source activity),    coarse_activity_gate
+at and beside each bound
+coarse score, the SAD times the weight of the    model, motion,              none
+counted samples, ahead of the tie-break          coarse_partial_noise
+coarse search of tiles of two decimated rows     coarse_tiny_ctus            none
+or columns
+true-displacement share of the coarse rule on    the two ``TRUTH_QUICK``     none
+noise and smooth pans off the 4-sample grid or   clips of dv/Makefile at
+near the range limits                            both builds, ``make -C dv
+                                                 perf`` (22 truth clips)
 step-0 fill of a narrow picture that waits on    window_step0_narrow,        none
 a wider picture's last CTU row on one reference  window_step0_wide (large)
 two pictures with no CTU to run between a        window_zero_limit           none
