@@ -200,7 +200,6 @@ module tb_fme_motion;
   function automatic void coarse_candidate(int ctu, int r, int dx, int dy, output int sad,
                                            output int count, output int total,
                                            output bit active);
-    /* verilator no_inline_task */
     int cx, cy, rows, cols, u0, v0, r0, r1, c0, c1;
     longint activity, counted;
     cx    = ctu % pic_cols;
@@ -236,7 +235,6 @@ module tb_fme_motion;
 
   // coarse score of one candidate, -1 when it is not eligible
   function automatic int coarse_score(int ctu, int r, int dx, int dy);
-    /* verilator no_inline_task */
     int sad, count, total;
     bit active;
     coarse_candidate(ctu, r, dx, dy, sad, count, total, active);
@@ -1139,6 +1137,16 @@ module tb_fme_motion;
     end
   end
 
+  logic [8:0] table_count;
+  logic table_whole;
+  logic [14:0] table_weight;
+
+  fme_motion_coarse_weight u_weight_table (
+      .weight_count(table_count),
+      .weight_whole(table_whole),
+      .weight_value(table_weight)
+  );
+
   initial begin
     case_t cases[$];
     errors = 0;
@@ -1303,6 +1311,21 @@ module tb_fme_motion;
     if (dec_held == 0) begin
       $display("ERROR no decimated read was held");
       errors++;
+    end
+
+    // weight table at every count, beside the rule's own weights
+    cur.name = "weight_table";
+    case_errors = 0;
+    for (int whole = 0; whole < 2; whole++) begin
+      for (int count = 0; count < 512; count++) begin
+        table_count = 9'(count);
+        table_whole = whole[0];
+        @(posedge clk);
+        if (count >= (whole ? 4 : 16) && count <= 256) begin
+          compare($sformatf("weight of %0d %s", count, whole ? "whole" : "partial"),
+                  int'(table_weight), coarse_weight(count, whole[0]));
+        end
+      end
     end
 
     $display("tb_fme_motion ENGINES=%0d: %0d checks, %0d errors", ENGINES, checks, errors);
