@@ -135,11 +135,11 @@ common      69.6       90.0
 decision    99.3       99.5
 job         100.0      100.0
 macros      100.0      100.0
-motion      98.6       97.4
+motion      98.8       97.6
 source      100.0      99.1
 window      98.3       99.4
 writer      100.0      100.0
-total       98.2       98.9
+total       98.3       98.9
 ==========  =========  ========
 
 Lines or branches under 90% fail ``make coverage``, and so do a build, run or

@@ -112,31 +112,31 @@ every ready held high.
 
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
-| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,970 | 7,572 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,290 | 9,084 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,486 | 9,004 | at most 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,984 | 7,763 | at most 2,500 / 10,000 | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,458 | 9,064 | | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,483 | 8,996 | at most 2,500 / 10,000 | `make -C dv perf` |
 | the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128), AR, AW, W and notify ready in 75% of cycles | 2,305 | | at most 2,500 | `make -C dv perf` |
-| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,955 / 2,875, both missed | | at most 2,500 | `make -C dv perf` |
-| sustained cycles per CTU, 512x320 pan | 1,931 | 6,574 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,146 | | at most 2,500 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,771 | 9,309 | stated, not held | `make test` |
+| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,956 / 2,877, both missed | | at most 2,500 | `make -C dv perf` |
+| sustained cycles per CTU, 512x320 pan | 1,929 | 6,574 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,127 | | at most 2,500 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,764 | 9,308 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,406 | 9,054 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,969 and 1,091 | 25,119 and 1,108 | | `make -C dv perf` |
+| bytes read and written per CTU, full width | 25,976 and 1,091 | 25,213 and 1,107 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
-| staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / -32 | 0 / -32 | at most 64 | `make -C dv timing` |
+| staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / 0 | 0 / 0 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
 | register read of another context behind two back-to-back commits, idle port / worst | 5 / 6 cycles | 5 / 6 cycles | no wait for the table copy | `make -C dv timing` |
-| textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 100% | | at least 98% each | `make -C dv perf` |
+| textured 8x8 blocks at the true displacement, 1920x256 pans (-124,0), (0,+60) and noise (-100,+48) | 100%, 100%, 99.95% | | at least 98% each | `make -C dv perf` |
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
-| the same, 1920x256 test pattern pan (-100,+48) | 98.10% | | at least 98% | `make -C dv perf` |
-| the same, 22 noise and smooth clips off the 4-sample grid or near the range limits (256x128 at (30,2), (-61,-7), (13,45), (-120,-52) and (125,-61), two stills each, and 512x256 at (30,2)) | 13 clips at 98% or more, the lowest 20.0% | the same | at least 98% each | `make -C dv perf` |
-| cells, area, flops | 1,109,912 cells, 1,033,537 um2, 257,438 flops | 849,200 cells, 504,584 um2, 211,756 flops | | `make synth` |
+| the same, 1920x256 test pattern pan (-100,+48) | 98.25% | | at least 98% | `make -C dv perf` |
+| the same, 22 noise and smooth clips off the 4-sample grid or near the range limits (256x128 at (30,2), (-61,-7), (13,45), (-120,-52) and (125,-61), two stills each, and 512x256 at (30,2)) | all 22 at 98% or more, the lowest 99.35% | the same | at least 98% each | `make -C dv perf` |
+| cells, area, flops | 1,151,885 cells, 1,039,241 um2, 263,691 flops | 886,222 cells, 509,441 um2, 217,215 flops | | `make synth` |
 | RAM macros, macro bits | 484 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 20,623,808 bits | 1,152 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 8,892,864 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +1.5 ps | +14.3 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +589.2 ps (analysis unit) | +566.1 ps (analysis unit) | at least 0 at 3,125 ps in every unit | `make synth` |
-| line and branch coverage of rtl/ | 98.2% of lines, 98.9% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, in `.ci/run` beside the other steps | 960 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME | 976 s | | at most 30 minutes | `.ci/run` |
+| worst setup slack at the slow corner, layout estimated | +15.9 ps | +1.9 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +265.5 ps (motion search) | +240.6 ps (motion search) | at least 0 at 3,125 ps in every unit | `make synth` |
+| line and branch coverage of rtl/ | 98.3% of lines, 98.9% of branches | | at least 90% | `make coverage` |
+| `make test` time on 8 cores, in `.ci/run` beside the other steps | 1,018 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME | 1,032 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run on the present RTL, the reconfiguration and
@@ -145,9 +145,7 @@ synth`. The all-contexts rows measure only pictures that search two
 references at range 128x64, from the last notify beat of the contexts' first
 pictures, which search nothing.
 
-The negative reconfiguration figure means the first picture of a new
-geometry started sooner than in the same run without the retune, because it
-searches no reference. Throughput and reconfiguration cost are defined in the
+Throughput and reconfiguration cost are defined in the
 interface specification (sections Throughput and Reconfiguration cost), and
 the true-displacement share in the algorithm specification (section True
 displacement).
@@ -200,11 +198,11 @@ reset synchronizer are laid out in no block.
 | fme_source_fetch | 133,497 | 31,033 | 28,839 um2 | 910.8 / 82.5 ps | 1,368.6 / 23.5 ps | 1,894.8 / 2,154.5 ps | 92.8 / 41.1 ps | 32.5 ps | 0 | proved |
 | fme_window_control, up to 3840x2160 | 174,864 | 45,420 | 23,242 um2 | 1,123.2 / 95.0 ps | 1,866.2 / 29.8 ps | 1,519.5 / 1,996.7 ps | 117.2 / 44.9 ps | 38.4 ps | 0 | proved |
 | fme_window_ring, one of 2, up to 3840 wide | 271,425 | 15,058 | 441,853 um2 | 620.0 / 26.3 ps | 1,439.4 / 3.4 ps | 620.0 / 1,439.4 ps | 45.3 / 32.0 ps | 15.1 ps | 0 | proved |
-| fme_motion, whole, 4 engines, up to 3840 wide | 786,060 | 163,518 | 96,434 um2 | 855.5 / 40.4 ps | 1,697.5 / 19.2 ps | 1,221.5 / 1,849.9 ps | 114.6 / 53.2 ps | 19.2 ps | 0 | proved |
+| fme_motion, whole, 4 engines, up to 3840 wide | 852,890 | 165,463 | 104,787 um2 | 305.6 / 75.8 ps | 1,499.8 / 22.1 ps | 954.6 / 1,727.5 ps | 208.3 / 96.9 ps | 30.1 ps | 0 | proved |
 | fme_spatial | 15,630 | 3,036 | 1,907 um2 | 868.2 / 100.0 ps | 1,572.4 / 35.7 ps | 2,152.6 / 2,289.6 ps | 121.4 / 53.0 ps | 40.0 ps | 0 | proved |
 | fme_direction | 126,838 | 27,495 | 17,281 um2 | 598.2 / 88.7 ps | 1,378.9 / 31.9 ps | 2,156.9 / 2,285.0 ps | 105.3 / 44.2 ps | 39.2 ps | 0 | proved |
 | fme_motion_sad_engine, one of 4 | 59,540 | 16,848 | 6,816 um2 | 1,371.4 / 90.8 ps | 2,077.7 / 35.0 ps | 2,233.2 / 2,324.7 ps | 118.9 / 47.9 ps | 35.0 ps | 0 | proved |
-| fme_motion_coarse, 4 engines | 62,092 | 17,670 | 6,640 um2 | 717.2 / 79.0 ps | 1,849.4 / 29.9 ps | 2,145.4 / 2,291.8 ps | 98.7 / 40.2 ps | 29.9 ps | 0 | proved |
+| fme_motion_coarse, 4 engines | 109,894 | 22,140 | 12,476 um2 | 306.3 / 76.6 ps | 1,450.8 / 28.4 ps | 1,998.0 / 2,220.7 ps | 102.8 / 42.4 ps | 28.4 ps | 0 | proved |
 | fme_motion_refine, 4 engines | 502,450 | 114,892 | 59,669 um2 | 815.5 / 42.4 ps | 1,751.7 / 26.4 ps | 1,598.2 / 2,032.7 ps | 88.9 / 37.5 ps | 28.0 ps | 0 | proved |
 | fme_motion_partition | 113,923 | 23,597 | 14,537 um2 | 846.5 / 82.0 ps | 1,477.9 / 28.7 ps | 1,741.8 / 2,100.4 ps | 101.7 / 40.7 ps | 32.7 ps | 0 | proved |
 | fme_motion_mv_line, up to 3840 wide | 12,176 | 3,722 | 2,351 um2 | 1,853.4 / 49.1 ps | 2,131.8 / 19.3 ps | 2,271.9 / 2,339.9 ps | 93.5 / 42.1 ps | 20.2 ps | 0 | proved |
@@ -222,8 +220,8 @@ at WC, 65 to 74 ps in the register file, 82 to 99 ps in the AXI manager, 121
 to 136 ps in the record writer, 194 to 272 ps in the analysis unit, 189 to
 232 ps in the classifier and decision unit, 223 to 254 ps in the job unit,
 312 to 348 ps in the source fetch, 217 to 297 ps in the window cache's
-control, 674 to 794 ps in its ring unit, 455 to 528 ps in the motion search,
-172 to 202 ps in the coarse search and 351 to 418 ps in the refinement.
+control, 674 to 794 ps in its ring unit, 443 to 544 ps in the motion search,
+234 to 280 ps in the coarse search and 351 to 418 ps in the refinement.
 After routing the reference register sits from 17 ps before to 29 ps past
 the middle of the WC tree and within 14 ps of it at BC.
 
@@ -273,7 +271,7 @@ source fetch holds each buffer entry in a RAM of its own on
 fakeregfile_64x64.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-of the present RTL (1,109,912 cells and its 484 RAM macros, from `make
+of the present RTL (1,151,885 cells and its 484 RAM macros, from `make
 synth`) in the event simulator from unknown register values: every record
 matched the model, and every control output was known from reset on.
 
@@ -291,20 +289,20 @@ BUILD and MAX_SIZE give the contexts, engines and largest picture of the
 build.
 
 Every feature of the requirements is built, and no known issue below is a
-data corruption or a hang. Two targets are missed on loads that the
-measurements include: every context of the large build at once on pictures
-of two or three CTU rows, and the true-displacement share on some clips whose
-motion is off the 4-sample grid or near the range limits (Known issues). The
-figures of the measured results were taken by the make target named beside
-each, on the present RTL. Outside CI, `make -C dv perf` passed apart from its
-20 listed known failures, and `make -C dv timing`, `make synth` and `make
-gate` passed, on the present RTL. `make pnr` passed, block by block (`make
-pnr-block`), on every unit of `PNR_BLOCKS` and `PNR_INNER_BLOCKS`, the window
-cache as its control and its ring unit among them, on the present RTL and
-SDC. The window control was laid out again after the ring placement, the
-only change of RTL since the other units' layouts. `.ci/run` passed on a
-clean clone with an empty HOME in 976 s. The known issues below stand for
-this release.
+data corruption or a hang. Two targets are missed on loads that the tests
+include: every context of the large build at once on pictures of two or
+three CTU rows, and the true-displacement share on a one-row 3840-wide pan,
+the test-pattern pan and two noise cases against the picture edges (Known
+issues). The figures of the measured results were taken by the make target
+named beside each, on the present RTL. Outside CI, `make -C dv perf` passed
+apart from its 2 listed known failures, and `make -C dv timing`, `make
+synth` and `make gate` passed, on the present RTL. `make pnr` passed, block
+by block (`make pnr-block`), on every unit of `PNR_BLOCKS` and
+`PNR_INNER_BLOCKS`, the window cache as its control and its ring unit among
+them, on the present RTL and SDC. The coarse search and the whole motion
+search were laid out again on the coarse rule, the only change of RTL since
+the other units' layouts. `.ci/run` passed on a clean clone with an empty
+HOME in 1,032 s. The known issues below stand for this release.
 
 ## Known issues
 
@@ -320,8 +318,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   right after the clock tree is built, and after routing it sits up to 29 ps
   past the middle of the WC tree (window control, and 28 ps in the analysis
   unit).
-- Hold buffers are about a fifth of the largest units' cells (163,518 of the
-  motion search's 786,060 and 114,892 of the refinement's 502,450). Most sit
+- Hold buffers are about a fifth of the largest units' cells (165,463 of the
+  motion search's 852,890 and 114,892 of the refinement's 502,450). Most sit
   at registers that load straight from input ports, such as the refinement's
   patch and source banks and the motion search's token register, because
   hold is repaired at BC with a 40 ps margin against a register in the
@@ -356,17 +354,17 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   The unit check was not added. The step-0 clip is also covered by
   `window_step0_narrow` and `window_step0_wide`, and the landed position per
   item by `wide_sustained`.
-- Synthesis timing is an estimate before layout, with margins of 1.5 ps
-  (large, in the partition tracker of the refinement) and 14.3 ps (small, in
-  the job unit's completion queue). The estimate moves by tens of
-  picoseconds with changes elsewhere in the design, and its worst path moves
-  between units: before the window's ring placement, whose RTL alone changed
-  since, the same runs gave 34 ps and 76 ps, in the refinement and the
-  direction analyzer. The worst path of each unit is also timed on the
-  synthesized netlist once the buffer trees that synthesis leaves to layout
-  are built, but without wires or a clock tree, so its margins (589 ps and
-  566 ps) are far wider than the estimate's. Every unit that passes `make
-  pnr` meets setup at WC with at least 513 ps to spare. `make synth` fails on
+- Synthesis timing is an estimate before layout, with margins of 15.9 ps
+  (large) and 1.9 ps (small), both on the coarse search's sum of each lane's
+  counted row activities. The estimate moves by tens of picoseconds with
+  changes elsewhere in the design, and its worst path moves between units:
+  before the coarse rule the same runs gave 1.5 ps and 14.3 ps, in the
+  refinement and the job unit. The worst path of each unit is also timed on
+  the synthesized netlist once the buffer trees that synthesis leaves to
+  layout are built, but without wires or a clock tree, so its margins (266 ps
+  and 241 ps) are far wider than the estimate's. Every unit that passes `make
+  pnr` meets setup at WC with at least 305 ps to spare (the motion search).
+  `make synth` fails on
   a negative slack in either. The netlist as written, whose heavy nets have
   no buffers, misses by up to 40 ns and is not what layout times.
 - The motion search meets its full-range engine budget at the large build
@@ -392,7 +390,7 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
 - With every context of the large build on pictures of two or three CTU
   rows (`perf_contexts_rows2`: 64x128 and 128x128, `perf_contexts_rows3`:
   64x192 and 128x192, two references at range 128x64, AR, AW, W and notify
-  ready in 75% of cycles), the large build sustains 2,955 and 2,875 cycles
+  ready in 75% of cycles), the large build sustains 2,956 and 2,877 cycles
   per CTU against the 2,500 that the interface specification holds for
   every context at once (`make -C dv perf`, known failures there). Each ring
   places a picture after the rows of the picture before, but the first fill
@@ -407,44 +405,47 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   place of 240 fakeram7_2048x39 at the large build), a release of each ring
   by the motion search once a CTU's coarse search or refinement of that
   reference ends, and a landing credit of 256 beats.
-- The share of textured blocks at the true displacement falls below 98% on 9
-  of the 22 clips off the 4-sample grid or near the range limits, at both
-  builds (`make -C dv perf`, known failures there): noise at (30,2) on
-  256x128 (236 and 84 of 420 blocks) and on 512x256 (1,668 of 1,860), at
-  (-61,-7) (304 of 360 on one still), at (13,45) (288 of 300 on one still),
-  at (-120,-52) (136 and 144 of 153), and smooth texture at (13,45) (287 of
-  299 on both stills). The records equal the reference model, so the
-  algorithm as specified misses. On noise the coarse best of the 4x4-averaged
-  planes often lies at a window that reaches past the reference's edge,
-  where the repeated edge samples match noise better than any window inside
-  it, and a displacement off the 4-sample grid leaves the true window a
-  correlation of at most a quarter with its decimated match. Near the edges a
-  CTU's coarse SAD is ruled by the parts whose match lies outside the
-  reference, and its spatial predictor comes from a block whose own match
-  lies outside, so no predictor comes within 3 of the true vector. Leaving
-  reference samples outside the picture out of the coarse SAD and comparing
-  candidates by their mean, in a model of the search only, met 98% on some of
-  these clips and lost it on others. A later study in a copy of the model
-  met 98% on all 22 clips (the lowest 152 of 153) and on the four truth clips
-  of `make -C dv perf` with this rule: reference samples outside the picture
-  are left out of a coarse window's SAD, and a window that reaches outside
-  competes by its SAD per counted sample divided by (1 - 2/sqrt(n)) for n
-  counted samples, only when n is at least an eighth of the whole window and
-  the source activity (absolute horizontal and vertical differences of the
-  decimated source) of its counted part per sample is at least three
-  quarters of the whole tile's. It lowers `edge_partial` from 94.2% to 87.9%
-  and leaves `pan_testsrc` and `wide_pan` below 98%, as they are now. The
-  rule needs counts per candidate, a second masked sum for the activity and
-  a compare by cross-multiplication in the coarse search. It is not built,
-  and the specification is unchanged.
+- The share of textured blocks at the true displacement stays below 98% on
+  four cases whose motion lies inside the search range, all measured by
+  `make test`. None of them fails its step, because only the measurement
+  clips of dv/Makefile hold the share: the one-row pan `wide_pan` (3840x64, (-110,+30), range
+  128x64) at 62.29% (large build), the test-pattern pan `pan_testsrc` at
+  95.09%, and the noise cases `coarse_partial_noise` at 92.78% and
+  `coarse_activity_gate` at 96.66% (large build, whose every CTU lies against a
+  picture edge). The reference model gives the same shares. On `wide_pan` a
+  shift of 30 rows leaves the true window of every CTU only about half its
+  rows inside the reference, and partial windows of half the tile's height
+  elsewhere win by chance, so the refinement never visits the true vector
+  of 152 blocks. `pan_testsrc` misses only on exact SAD ties of the pattern.
+  `coarse_activity_gate` puts a flat band beside the edge, so the gate rejects
+  a true window whose counted part is partly flat. The misses of
+  `coarse_partial_noise` were not analysed. A noise still with a 2-sample
+  shift off the 4-sample grid gave 64% in one trial of the model, not kept as
+  a case. The coarse rule of the algorithm specification (section Coarse
+  search) was the second attempt at this target, after a mean over the
+  counted samples alone, tried in a copy of the model, met 98% on some of the
+  22 truth clips and lost it on others. With the rule all 22 truth clips meet
+  98% at both builds, the lowest at 99.35% (152 of 153 blocks, `make -C dv
+  perf`), where nine missed before, down to 20.0%. The rule lowers
+  `edge_partial` from 94.2% to 87.95% and `tall_1080` from 100% to 98.88%
+  (`make test`). The second picture of `edge_partial` moves by (12,-19)
+  against a range of 32x16, outside the range. The share counts only blocks
+  whose true match lies inside the reference (Algorithm specification,
+  section True displacement), fewer than every textured block.
+- The coarse gate's activity terms are checked against the testbench's own
+  model of the rule in every motion unit case and top-level case, but a
+  planted fault in a copy of that model which counted a horizontal term past
+  the last column of a narrow tile failed no case, so such a fault in the
+  RTL would pass as well. The row term at the last row was not tried.
 - The reset synchronizer's output net, from its second flop to `rst_n` of
   every unit, is timed for recovery at the slow corner by `make synth`,
   before layout. Its removal and routed delay are not timed, because the
   block has no layout of its own.
 - The test-pattern clip `truth_testsrc` (1,920x256, pan (-100,+48)) meets the
-  98% true-displacement target by one block (1,346 of 1,372 textured blocks,
-  98.10%, `make -C dv perf`). Of the 26 misses, 24 lie on vertical colour-bar
-  edges in the first CTU row of a picture. Along such an edge every vertical
+  98% true-displacement target by three blocks (98.25%, `make -C dv perf`).
+  Its misses were not analysed again after the coarse rule. Before it, 24 of
+  the 26 misses lay on vertical colour-bar edges in the first CTU row of a
+  picture. Along such an edge every vertical
   displacement gives the same SAD, so the anchor decides, and in the first
   row the anchors descend from the co-located vector of CTU 0, which on this
   clip comes from a flat area. The other two
@@ -453,8 +454,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   edge. With the predictors that the requirements name, the second picture
   of a geometry took the zero field of the first as its co-located vectors,
   and the share fell to 92.9%. The field of a picture that searched nothing
-  is therefore not used (Design review, row 24), which brings the share back
-  to the same 1,346 blocks.
+  is therefore not used (Design review, row 24), which brought the share back
+  to 1,346 blocks under the earlier coarse rule.
 - The 64-sample-wide picture takes more than 2,500 cycles per CTU at the
   large build (Measured results), because the refinement waits for window
   regions at every row start. The figure is stated, not held to the
@@ -532,7 +533,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   and 35 were drawn by the script in their place. Row 29's line went with
   the window walker's single previous ring user, and the row now plants the
   same kind of fault on the clear of the walker's history of ring users when
-  it abandons a picture.
+  it abandons a picture. Row 20's line, the coarse search's row mask of the
+  tile, went with the counted rows of each lane, and the row now plants the
+  same off-by-one on each lane's row mask at launch.
 - A COMMIT during its context's post-commit table copy (52 cycles and more)
   is rejected, so firmware that retunes twice in quick succession polls
   CTX_STATUS bit 11 before the second commit. The reconfiguration-cost
@@ -547,9 +550,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
-- `.ci/run` took 976 s on a clean clone with an empty HOME and nothing else
+- `.ci/run` took 1,032 s on a clean clone with an empty HOME and nothing else
   running. `make test`, `make coverage`, `make mutants` and `make formal` run
-  side by side (960 s, 837 s, 887 s and 176 s), so a machine with fewer
+  side by side (1,018 s, 851 s, 859 s and 134 s), so a machine with fewer
   cores or other load can take it past the half hour.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
