@@ -150,4 +150,7 @@ Exclusions
 ----------
 
 No line or branch is excluded. Unreachable ``default`` arms and defensive
-branches are counted as they stand, so they lower the figures.
+branches are counted as they stand, so they lower the figures. The body of
+``bound_low`` in ``fme_motion_coarse`` (its lines 442 to 447) counts as never
+run, although every coarse column calls it from the bounds stage and
+``bound_high`` beside it counts as run. The cause was not found.

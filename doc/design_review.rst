@@ -213,8 +213,8 @@ of rows 16 and 19. Row 18 is corrected in the microarchitecture.
        cycles, table reads take 4 cycles, and the binding test's writes
        during the second copy fail on a copy of the RTL without the save.
        ``make -C dv timing`` measured the reconfiguration cost again at both
-       builds, with the figures of the README (own 0 and -32 cycles, other
-       0). No top-level case runs this host sequence.
+       builds, with the figures of the README (own 0 cycles, other 0). No
+       top-level case runs this host sequence.
    * - 18
      - The Storage section was not updated. It lists the per-QP tables as
        48 x 156 x 8 and says they stay as flops, while the plan places one
@@ -918,7 +918,9 @@ Coarse search rule
      - The rule still misses the 98% target on the 3840x64 pan shifted 30
        rows down, a picture of one CTU row where windows of half the tile
        height that reach past the reference win by chance, and on the
-       test-pattern pan, where only exact SAD ties are lost.
+       test-pattern pan, where only exact SAD ties are lost. Two noise
+       cases whose CTUs all lie against a picture edge miss as well
+       (coarse_partial_noise and coarse_activity_gate).
      - medium
      - None yet.
      - Listed as known issues.

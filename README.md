@@ -415,10 +415,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   picture edge). The reference model gives the same shares. On `wide_pan` a
   shift of 30 rows leaves the true window of every CTU only about half its
   rows inside the reference, and partial windows of half the tile's height
-  elsewhere win by chance, so the refinement never visits the true vector
-  of 152 blocks. `pan_testsrc` misses only on exact SAD ties of the pattern.
-  `coarse_activity_gate` puts a flat band beside the edge, so the gate rejects
-  a true window whose counted part is partly flat. The misses of
+  elsewhere win by chance. A study of the model's misses before this
+  release found there true vectors that the refinement never visited, and
+  on `pan_testsrc` only exact SAD ties of the pattern. `coarse_activity_gate`
+  draws a flat band into noise, so the gate rejects a true window whose
+  counted part is partly flat. The misses of
   `coarse_partial_noise` were not analysed. A noise still with a 2-sample
   shift off the 4-sample grid gave 64% in one trial of the model, not kept as
   a case. The coarse rule of the algorithm specification (section Coarse
@@ -432,11 +433,12 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   against a range of 32x16, outside the range. The share counts only blocks
   whose true match lies inside the reference (Algorithm specification,
   section True displacement), fewer than every textured block.
-- The coarse gate's activity terms are checked against the testbench's own
-  model of the rule in every motion unit case and top-level case, but a
-  planted fault in a copy of that model which counted a horizontal term past
-  the last column of a narrow tile failed no case, so such a fault in the
-  RTL would pass as well. The row term at the last row was not tried.
+- The coarse gate is checked against the motion unit testbench's own model
+  of the rule, which compares every coarse best, and in the top-level cases
+  only through the records. A planted fault in a copy of the unit
+  testbench's model that counted a horizontal activity term past the last
+  column of a narrow tile failed no unit case, so such a fault in the RTL
+  would likely pass as well. The row term at the last row was not tried.
 - The reset synchronizer's output net, from its second flop to `rst_n` of
   every unit, is timed for recovery at the slow corner by `make synth`,
   before layout. Its removal and routed delay are not timed, because the
