@@ -26,7 +26,7 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      write_error_dependency write_first_read_error write_first_abort read_error_second_last \
                      abort_all_started window_step0_narrow window_zero_limit window_seq_wrap \
                      window_ring_share window_ring_cut coarse_partial_noise coarse_activity_gate \
-                     coarse_tiny_ctus
+                     coarse_tiny_ctus read_error_first_ctu
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -198,7 +198,7 @@ $(addprefix perf-,$(PERF_BUILDS)): perf-%: verilate-% generate-$(PERF_CASE)
 	    +max_cycles_per_ctu=$(PERF_CYCLES_$*)
 
 # the top-level test a drawn mutant runs against, one build
-MUTANT_CASES ?= quick_testsrc edge_partial multi_context abort_queued many_pictures
+MUTANT_CASES ?= quick_testsrc edge_partial multi_context abort_queued many_pictures read_error_first_ctu
 mutant-top: clean-results
 	@cd $(ROOT) && $(foreach case,$(MUTANT_CASES),$(call gen_step,$(case));) true
 	@cd $(ROOT) && $(call verilate_step,large)
