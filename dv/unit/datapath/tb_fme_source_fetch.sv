@@ -221,12 +221,15 @@ module tb_fme_source_fetch;
       .me_sf_release(me_sf_release)
   );
 
-  // pictures: slot, size, limit, error CTU (-1 for none)
+  // pictures: slot, size, limit, error CTU (-1 for none) and error beat
+  // Picture 0 fails the first beat read after reset, which error state left set by reset
+  // would hide.
   int pic_slot[PictureCount] = '{1, 2, 0, 3};
   int pic_width[PictureCount] = '{200, 200, 64, 176};
   int pic_height[PictureCount] = '{120, 120, 64, 72};
   int pic_limit[PictureCount] = '{-1, -1, -1, 4};
-  int pic_error_ctu[PictureCount] = '{-1, 2, -1, -1};
+  int pic_error_ctu[PictureCount] = '{0, 2, -1, -1};
+  int pic_error_beat[PictureCount] = '{0, 21, 0, 0};
   int pixels[SLOT_COUNT][128][256];
 
   typedef struct {
@@ -250,6 +253,9 @@ module tb_fme_source_fetch;
   int reads_checked = 0;
   int pics_started = 0;
   int errs_seen = 0;
+  int errs_expected = 0;
+  int slot_errs[SLOT_COUNT] = '{default: 0};
+  int slot_started[SLOT_COUNT] = '{default: 0};
   int ctus_expected = 0;
   int bursts_expected = 0;
   int bursts_seen = 0;
@@ -325,7 +331,8 @@ module tb_fme_source_fetch;
                 u_memory.write_line(tile + 128 * y + 32 * quarter, value);
             end
           end
-          if (pic_error_ctu[picture] == ty * cols + tx) u_memory.mark_error(tile + 128 * 5 + 32);
+          if (pic_error_ctu[picture] == ty * cols + tx)
+            u_memory.mark_error(tile + 32 * longint'(pic_error_beat[picture]));
         end
       end
     end
@@ -333,6 +340,7 @@ module tb_fme_source_fetch;
 
   // picture queue
   initial begin
+    foreach (pic_error_ctu[picture]) if (pic_error_ctu[picture] >= 0) errs_expected++;
     job_sf_pic_valid = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -365,18 +373,28 @@ module tb_fme_source_fetch;
         row_expect.push_back(ctu);
         token_expect.push_back(ctu);
         ctus_expected++;
+        slot_started[ctu.slot]++;
         bursts_expected += ((pic_height[picture] - 64 * ctu.cy > 64) ? 64 : pic_height[picture] - 64 * ctu.cy) / 4;
       end
+      // The start of this edge is already in the queues, so count_started counts a start
+      // in the same cycle as the error.
       if (sf_job_err_valid) begin
+        int picture;
+        int slot;
+        slot = int'(sf_job_err_slot);
+        picture = slot_picture(slot);
         errs_seen++;
-        if (int'(sf_job_err_slot) != pic_slot[1]) begin
-          $error("tb: read error reported for slot %0d", sf_job_err_slot);
+        slot_errs[slot]++;
+        if (pic_slot[picture] != slot || pic_error_ctu[picture] < 0 || slot_errs[slot] > 1) begin
+          $error("tb: unexpected read error %0d for slot %0d", slot_errs[slot], slot);
+          errors++;
+        end else if (count_started(slot) <= pic_error_ctu[picture]) begin
+          $error("tb: read error reported for slot %0d before its CTU %0d started", slot,
+                 pic_error_ctu[picture]);
           errors++;
         end
-        job_slot_state[sf_job_err_slot].failed <= 1'b1;
-        job_slot_state[sf_job_err_slot].ctu_limit <= CTU_COUNT_W'(count_started(
-            int'(sf_job_err_slot)
-        ) + ((sf_job_ctu_start_valid && sf_job_ctu_start_slot == sf_job_err_slot) ? 1 : 0));
+        job_slot_state[slot].failed <= 1'b1;
+        job_slot_state[slot].ctu_limit <= CTU_COUNT_W'(count_started(slot));
       end
       if (sf_job_pic_started_valid) pics_started++;
       if (arvalid && arready) bursts_seen++;
@@ -536,28 +554,52 @@ module tb_fme_source_fetch;
       $error("tb: watchdog after %0d cycles", cycle);
       errors++;
     end
-    // The error picture stops at the limit the job sets, which counts the CTUs fetched ahead.
-    if (ctus_expected != 8 + int'(job_slot_state[pic_slot[1]].ctu_limit) + 1 + 4
-        || int'(job_slot_state[pic_slot[1]].ctu_limit) < 3 || int'(job_slot_state[pic_slot[1]].ctu_limit) >= 8) begin
-      $error("tb: %0d CTUs started with the error picture limited to %0d", ctus_expected,
-             job_slot_state[pic_slot[1]].ctu_limit);
-      errors++;
+    // CTUs started and errors per picture
+    // A failed picture stops at the limit the job sets, which counts the CTUs fetched
+    // ahead of the error, so a read error at CTU r leaves r + 1 to r + 3 CTUs.
+    foreach (pic_slot[picture]) begin
+      int slot;
+      int count;
+      int limit;
+      slot  = pic_slot[picture];
+      count = ((pic_width[picture] + 63) / 64) * ((pic_height[picture] + 63) / 64);
+      limit = (pic_limit[picture] < 0) ? count : pic_limit[picture];
+      if (pic_error_ctu[picture] >= 0) begin
+        limit = int'(job_slot_state[slot].ctu_limit);
+        if (limit < pic_error_ctu[picture] + 1 || limit > pic_error_ctu[picture] + 3
+            || limit > count) begin
+          $error("tb: slot %0d limited to %0d CTUs after a read error at CTU %0d", slot, limit,
+                 pic_error_ctu[picture]);
+          errors++;
+        end
+      end
+      if (slot_started[slot] != limit) begin
+        $error("tb: %0d CTUs of slot %0d started, expected %0d", slot_started[slot], slot, limit);
+        errors++;
+      end
+      if (slot_errs[slot] != ((pic_error_ctu[picture] >= 0) ? 1 : 0)) begin
+        $error("tb: %0d read errors reported for slot %0d, expected %0d", slot_errs[slot], slot,
+               (pic_error_ctu[picture] >= 0) ? 1 : 0);
+        errors++;
+      end
     end
     // only bursts that hold rows inside the picture are read
     if (bursts_seen != bursts_expected) begin
       $error("tb: %0d read bursts, expected %0d", bursts_seen, bursts_expected);
       errors++;
     end
-    if (errs_seen != 1) begin
-      $error("tb: %0d read errors reported, expected 1", errs_seen);
+    if (errs_seen != errs_expected) begin
+      $error("tb: %0d read errors reported, expected %0d", errs_seen, errs_expected);
       errors++;
     end
     if (sf_job_slot_reading !== '0) begin
       $error("tb: slot reading flags %b after the last CTU", sf_job_slot_reading);
       errors++;
     end
-    $display("tb_fme_source_fetch: error picture limited to %0d CTUs",
-             job_slot_state[pic_slot[1]].ctu_limit);
+    foreach (pic_slot[picture])
+    if (pic_error_ctu[picture] >= 0)
+      $display("tb_fme_source_fetch: picture %0d (slot %0d) limited to %0d CTUs", picture,
+               pic_slot[picture], job_slot_state[pic_slot[picture]].ctu_limit);
     $display(
         "tb_fme_source_fetch: %0d CTUs, %0d rows, %0d tokens, %0d motion reads, %0d cycles, %0d errors",
         ctus_expected, rows_seen, tokens_seen, reads_checked, cycle, errors);
