@@ -48,7 +48,7 @@ help:
 	@echo "make test   the testbenches in dv/"
 	@echo "make formal   SymbiYosys proofs in formal/"
 	@echo "make coverage line and branch coverage of rtl/"
-	@echo "make mutants the drawn mutants against their tests"
+	@echo "make mutants the mutants of the table against their tests"
 	@echo "make synth  synthesis and timing of each build with the RAM macros"
 	@echo "make clean  removes $(BUILD_DIR)/"
 	@echo "Builds: FILELISTS='$(FILELISTS)' TOPS='$(TOPS)'"
@@ -170,7 +170,7 @@ coverage:
 $(BUILD_DIR)/formal:
 	mkdir -p $@
 
-# drawn mutants, deliberate test bugs, each run on its own copy of the tree
+# mutants of dv/mutants/mutants.tsv, deliberate test bugs, each run on its own copy of the tree
 MUTANT_JOBS ?= 3
 # survivors listed as known issues, each with its reason in the README
 MUTANT_KNOWN ?=

@@ -36,6 +36,8 @@ RANDOM_STATE_CASE ?= quick_testsrc
 RESET_CASE        ?= pan_testsrc
 RESET_AT          ?= 3000
 RESET_CYCLES      ?= 25
+RESET_ERROR_CASE  ?= read_error_first_ctu
+RESET_ERROR_AT    ?= 1000
 ERROR_DATA_CASE   ?= read_error_dependent
 ERROR_DATA_UNDEFINED ?= 0:1:5
 PERF_CASE         ?= pan_edges
@@ -197,7 +199,7 @@ $(addprefix perf-,$(PERF_BUILDS)): perf-%: verilate-% generate-$(PERF_CASE)
 	    +require_true_displacement +min_true_displacement=$(PERF_MIN_SHARE) \
 	    +max_cycles_per_ctu=$(PERF_CYCLES_$*)
 
-# the top-level test a drawn mutant runs against, one build
+# the top-level test of the mutant rows whose test is top, one build
 MUTANT_CASES ?= quick_testsrc edge_partial multi_context abort_queued many_pictures read_error_first_ctu
 mutant-top: clean-results
 	@cd $(ROOT) && $(foreach case,$(MUTANT_CASES),$(call gen_step,$(case));) true
@@ -227,7 +229,7 @@ endef
 
 # one target a step, so that make runs them side by side
 GENERATED = $(sort $(CASES) $(EVENT_CASES) $(IRQ_CASE) $(STALL_CASE) $(RANDOM_STATE_CASE) $(RESET_CASE) \
-                   $(ERROR_DATA_CASE))
+                   $(RESET_ERROR_CASE) $(ERROR_DATA_CASE))
 
 generate: $(addprefix generate-,$(GENERATED))
 
@@ -243,7 +245,7 @@ $(addprefix verilate-,$(sort $(BUILDS) $(PERF_BUILDS))):
 CASE_STEPS = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(CASES)))
 
 sims: $(CASE_STEPS) small-$(IRQ_CASE)-irq large-$(IRQ_CASE)-irq $(addsuffix -$(STALL_CASE)-stall,large small) \
-      large-$(RESET_CASE)-reset large-$(ERROR_DATA_CASE)-error-data \
+      large-$(RESET_CASE)-reset large-$(RESET_ERROR_CASE)-reset large-$(ERROR_DATA_CASE)-error-data \
       large-$(RANDOM_STATE_CASE)-random-state $(addprefix event-large-,$(EVENT_CASES)) \
       event-small-$(RANDOM_STATE_CASE)-random-state
 
@@ -269,6 +271,13 @@ large-$(RESET_CASE)-reset: verilate-large generate-$(RESET_CASE)
 	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(RESET_CASE)/large-reset.log tb $(STEP_LIMIT) \
 	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RESET_CASE) +seed=$(SEED) \
 	  +reset_at=$(RESET_AT) +reset_cycles=$(RESET_CYCLES)
+
+# The reset comes once the first pass has used its failed burst and before any completion,
+# so the error that the rerun script arms again falls on the first source job after reset.
+large-$(RESET_ERROR_CASE)-reset: verilate-large generate-$(RESET_ERROR_CASE)
+	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(RESET_ERROR_CASE)/large-reset.log tb $(STEP_LIMIT) \
+	  $(call sim_bin,large) +case=$(TESTS_DIR)/$(RESET_ERROR_CASE) +seed=$(SEED) \
+	  +reset_at=$(RESET_ERROR_AT) +reset_cycles=$(RESET_CYCLES)
 
 large-$(ERROR_DATA_CASE)-error-data: verilate-large generate-$(ERROR_DATA_CASE)
 	@cd $(ROOT) && $(STEP) $@ $(TESTS_DIR)/$(ERROR_DATA_CASE)/large-error-data.log tb \
