@@ -65,6 +65,9 @@ write error reaching a running picture before    write_first_abort           ``c
 an abort of its context
 source read error on the second-to-last or last  read_error_second_last      ``cov_status_read_error``
 CTU, leaving every CTU done
+source read error on the first source burst      read_error_first_ctu,       ``cov_read_error_source``,
+after power-on reset, and its successor ending   datapath (source fetch)     ``cov_status_dependency``
+with DEPENDENCY
 abort of a picture that has started every CTU,   abort_all_started           ``cov_status_aborted``,
 and its successor ending with DEPENDENCY                                     ``cov_status_dependency``
 write error with successors that search its      write_error_dependency      ``cov_status_dependency``,
@@ -196,7 +199,9 @@ After a source read error at CTU ``r`` the model holds the CTUs done from
 ``r + 1`` to ``r + 3``, at most the CTU count, because that CTU had started
 and the source fetch takes at most two more. window_seq_wrap fails one beat
 of the first source burst of a picture, which must end with one to three
-CTUs done. In
+CTUs done. read_error_first_ctu fails the first source burst after reset,
+that of CTU 0 of the first picture, which must likewise end with one to
+three CTUs done and its successor with DEPENDENCY. In
 read_error_second_last the memory holds the failed last burst of CTU 4 until
 the first read of CTU 5 is outstanding, so all six CTUs must be done. In
 abort_all_started the host aborts while the first read of the last CTU is
@@ -216,6 +221,10 @@ run in ``make test``                    what it adds
 ======================================  ===========================================
 small-quick_testsrc-irq                 host waits on ``irq``, notify ready 30%
 large-pan_testsrc-reset                 reset asserted at cycle 3000, in mid-picture
+large-read_error_first_ctu-reset        reset asserted at cycle 1000, after the
+                                        failed burst and before any completion, so
+                                        the rerun's failed burst is the first
+                                        source read after reset
 large-read_error_dependent-error-data   junk read data on the failed read
 large-quick_testsrc-stall,              every notify beat held 1,000 cycles before
 small-quick_testsrc-stall               ready is drawn, so later write responses

@@ -76,7 +76,7 @@ include/fme_regs.h.
 | `make test` | unit testbenches, the reference model's unit test, the top-level testbench at both builds (directed, measurement, same-cycle, four random cases a build and one more that draws a write error), all against the reference model, steps run side by side |
 | `make formal` | the formal proofs in formal/ (doc/formal.rst) |
 | `make coverage` | line, branch and cover-point coverage (doc/coverage.rst, doc/test_plan.rst) |
-| `make mutants` | the 30 drawn mutants, deliberate test bugs, each on a copy of the tree |
+| `make mutants` | the 31 mutants of dv/mutants/mutants.tsv (30 drawn and row 36 planted by hand), deliberate test bugs, each on a copy of the tree |
 | `make -C dv perf` | the release measurements: full-width pictures, all contexts at once, true displacement clips |
 | `make -C dv timing` | the reconfiguration cost at both builds, the same-cycle cases and another context's register access behind back-to-back commits |
 | `make -C dv random SEEDS="1 2 ... 50"` | more random top-level cases |
@@ -149,6 +149,37 @@ Throughput and reconfiguration cost are defined in the
 interface specification (sections Throughput and Reconfiguration cost), and
 the true-displacement share in the algorithm specification (section True
 displacement).
+
+Every top-level case reports its true-displacement share, which only the
+truth and release clips of dv/Makefile hold. On the cases of `make test`'s
+case list in the table below the share stays under the 98% target, although every counted
+block moves inside its picture's search range. The two builds and the
+reference model give the same figures (`make test`).
+
+| case | pictures | blocks at the true displacement | share |
+| --- | --- | --- | --- |
+| `diagonal_ties` | 256x192 | 440 of 2,170 | 20.28% |
+| `descriptor_read_error` | 128x64 | 106 of 138 | 76.81% |
+| `stale_epoch` | 128x64 | 58 of 71 | 81.69% |
+| `commit_rejected` | 100x64, 128x64 | 201 of 243 | 82.72% |
+| `unused_ref1` | 192x64 | 189 of 212 | 89.15% |
+| `all_contexts_busy` | 64x128, 128x64, 192x64 | 424 of 473 | 89.64% |
+| `retune_queued` | 128x128 | 444 of 486 | 91.36% |
+| `coarse_partial_noise` | 200x120 | 347 of 374 | 92.78% |
+| `doorbell_timing` | 192x128 | 278 of 298 | 93.29% |
+| `crafted_colmv` | 256x192 | 380 of 407 | 93.37% |
+| `window_zero_limit` | 216x64, 256x192, 320x64 | 380 of 407 | 93.37% |
+| `address_4g` | 192x128 | 282 of 302 | 93.38% |
+| `window_seq_wrap` | 128x128 | 661 of 707 | 93.49% |
+| `read_error_second_last`, `write_error_last`, `write_error_middle`, `write_first_read_error` | 192x128 | 144 of 154 | 93.51% |
+| `read_error_first_ctu` | 192x128 | 152 of 162 | 93.83% |
+| `abort_all_started`, `write_first_abort` | 192x128 | 146 of 154 | 94.81% |
+| `window_ring_share` | 64x128, 64x192, 128x200, 128x256, 192x64 | 3,130 of 3,294 | 95.02% |
+| `pan_testsrc` | 320x192 | 581 of 611 | 95.09% |
+| `malformed_skip` | 192x128 | 316 of 332 | 95.18% |
+| `coarse_activity_gate` | 168x120 | 405 of 419 | 96.66% |
+| `write_error_dependency` | 128x128, 192x128 | 297 of 305 | 97.38% |
+| `multi_context` | 128x128, 192x128, 256x64 | 559 of 573 | 97.56% |
 
 Units laid out by `make pnr`, each alone with its own pins as ports, at the
 slow (WC) and fast (BC) corners of ASAP7. The layout SDC gives every port
@@ -291,9 +322,8 @@ build.
 Every feature of the requirements is built, and no known issue below is a
 data corruption or a hang. Two targets are missed on loads that the tests
 include: every context of the large build at once on pictures of two or
-three CTU rows, and the true-displacement share on a one-row 3840-wide pan,
-the test-pattern pan and two noise cases against the picture edges (Known
-issues). The figures of the measured results were taken by the make target
+three CTU rows, and the true-displacement share on a one-row 3840-wide pan
+and on 26 small cases of `make test` (Known issues). The figures of the measured results were taken by the make target
 named beside each, on the present RTL. Outside CI, `make -C dv perf` passed
 apart from its 2 listed known failures, and `make -C dv timing`, `make
 synth` and `make gate` passed, on the present RTL. `make pnr` passed, block
@@ -406,13 +436,16 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   by the motion search once a CTU's coarse search or refinement of that
   reference ends, and a landing credit of 256 beats.
 - The share of textured blocks at the true displacement stays below 98% on
-  four cases whose motion lies inside the search range, all measured by
-  `make test`. None of them fails its step, because only the measurement
-  clips of dv/Makefile hold the share: the one-row pan `wide_pan` (3840x64, (-110,+30), range
-  128x64) at 62.29% (large build), the test-pattern pan `pan_testsrc` at
-  95.09%, and the noise cases `coarse_partial_noise` at 92.78% and
-  `coarse_activity_gate` at 96.66% (large build, whose every CTU lies against a
-  picture edge). The reference model gives the same shares. On `wide_pan` a
+  the 26 cases of `make test`'s case list in the table of Measured results,
+  whose counted blocks all move inside the search range, and on the one-row
+  pan `wide_pan` (3840x64, (-110,+30), range 128x64) at 62.29% (large build,
+  `make test`). They are pictures of at most 320x192 of the test
+  pattern, Mandelbrot, colour bars and noise. None of them fails its step,
+  because only the measurement clips of dv/Makefile hold the share. The
+  noise cases `coarse_partial_noise` and `coarse_activity_gate` have every
+  CTU against a picture edge, and `diagonal_ties` draws stripes along the
+  diagonal, on which every displacement along the stripes gives the same
+  SAD. The reference model gives the same shares. On `wide_pan` a
   shift of 30 rows leaves the true window of every CTU only about half its
   rows inside the reference, and partial windows of half the tile's height
   elsewhere win by chance. A study of the model's misses before this
@@ -420,7 +453,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   on `pan_testsrc` only exact SAD ties of the pattern. `coarse_activity_gate`
   draws a flat band into noise, so the gate rejects a true window whose
   counted part is partly flat. The misses of
-  `coarse_partial_noise` were not analysed. A noise still with a 2-sample
+  `coarse_partial_noise` and of the other cases of the table were not
+  analysed. A noise still with a 2-sample
   shift off the 4-sample grid gave 64% in one trial of the model, not kept as
   a case. The coarse rule of the algorithm specification (section Coarse
   search) was the second attempt at this target, after a mean over the
@@ -537,7 +571,15 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   same kind of fault on the clear of the walker's history of ring users when
   it abandons a picture. Row 20's line, the coarse search's row mask of the
   tile, went with the counted rows of each lane, and the row now plants the
-  same off-by-one on each lane's row mask at launch.
+  same off-by-one on each lane's row mask at launch. Row 36 is planted by
+  hand, not drawn. It sets the source fetch's error flag of the CTU under
+  receipt at reset, and runs against the top-level test, whose
+  `read_error_first_ctu` fails the first source burst after reset.
+- A one-shot read error of the top-level testbench's memory (`slverr_once`)
+  that no burst has used when a mid-traffic reset (`+reset_at`) comes stays
+  armed, and the host script's rerun arms a second one, which can then land
+  on a later read of the same range. `large-read_error_first_ctu-reset`
+  resets at cycle 1000, after its failed burst, so it is not affected.
 - A COMMIT during its context's post-commit table copy (52 cycles and more)
   is rejected, so firmware that retunes twice in quick succession polls
   CTX_STATUS bit 11 before the second commit. The reconfiguration-cost
