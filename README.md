@@ -135,8 +135,8 @@ every ready held high.
 | worst setup slack at the slow corner, layout estimated | +15.9 ps | +1.9 ps | at least 0 at 3,125 ps | `make synth` |
 | worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +265.5 ps (motion search) | +240.6 ps (motion search) | at least 0 at 3,125 ps in every unit | `make synth` |
 | line and branch coverage of rtl/ | 98.3% of lines, 98.9% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, in `.ci/run` beside the other steps | 1,018 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME | 1,032 s | | at most 30 minutes | `.ci/run` |
+| `make test` time on 8 cores, in `.ci/run` beside the other steps | 1,007 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME | 1,019 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run on the present RTL, the reconfiguration and
@@ -152,9 +152,9 @@ displacement).
 
 Every top-level case reports its true-displacement share, which only the
 truth and release clips of dv/Makefile hold. On the cases of `make test`'s
-case list in the table below the share stays under the 98% target, although every counted
-block moves inside its picture's search range. The two builds and the
-reference model give the same figures (`make test`).
+case list in the table below the share stays under the 98% target, although
+every counted block moves inside its picture's search range. The two builds
+and the reference model give the same figures (`make test`).
 
 | case | pictures | blocks at the true displacement | share |
 | --- | --- | --- | --- |
@@ -323,8 +323,9 @@ Every feature of the requirements is built, and no known issue below is a
 data corruption or a hang. Two targets are missed on loads that the tests
 include: every context of the large build at once on pictures of two or
 three CTU rows, and the true-displacement share on a one-row 3840-wide pan
-and on 26 small cases of `make test` (Known issues). The figures of the measured results were taken by the make target
-named beside each, on the present RTL. Outside CI, `make -C dv perf` passed
+and on 26 small cases of `make test` (Known issues). The figures of the
+measured results were taken by the make target named beside each, on the
+present RTL. Outside CI, `make -C dv perf` passed
 apart from its 2 listed known failures, and `make -C dv timing`, `make
 synth` and `make gate` passed, on the present RTL. `make pnr` passed, block
 by block (`make pnr-block`), on every unit of `PNR_BLOCKS` and
@@ -332,7 +333,7 @@ by block (`make pnr-block`), on every unit of `PNR_BLOCKS` and
 them, on the present RTL and SDC. The coarse search and the whole motion
 search were laid out again on the coarse rule, the only change of RTL since
 the other units' layouts. `.ci/run` passed on a clean clone with an empty
-HOME in 1,032 s. The known issues below stand for this release.
+HOME in 1,019 s. The known issues below stand for this release.
 
 ## Known issues
 
@@ -439,7 +440,7 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   the 26 cases of `make test`'s case list in the table of Measured results,
   whose counted blocks all move inside the search range, and on the one-row
   pan `wide_pan` (3840x64, (-110,+30), range 128x64) at 62.29% (large build,
-  `make test`). They are pictures of at most 320x192 of the test
+  `make test`). The 26 are pictures of at most 320x192 of the test
   pattern, Mandelbrot, colour bars and noise. None of them fails its step,
   because only the measurement clips of dv/Makefile hold the share. The
   noise cases `coarse_partial_noise` and `coarse_activity_gate` have every
@@ -594,9 +595,9 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
   that the RTL does not make, and a wrong sentence, all since corrected.
-- `.ci/run` took 1,032 s on a clean clone with an empty HOME and nothing else
+- `.ci/run` took 1,019 s on a clean clone with an empty HOME and nothing else
   running. `make test`, `make coverage`, `make mutants` and `make formal` run
-  side by side (1,018 s, 851 s, 859 s and 134 s), so a machine with fewer
+  side by side (1,007 s, 855 s, 840 s and 141 s), so a machine with fewer
   cores or other load can take it past the half hour.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
   case uses it.
