@@ -226,7 +226,11 @@ where ``isqrt`` is the integer square root, so the second divisor is ``16 n -
 ceil(32 sqrt(n))``, and its score is ``SADc(dx, dy) L(n)``. The coarse best
 ``(cbx, cby)`` is the eligible candidate of least score under the tie-break,
 with the score in place of the SAD and the anchor in decimated units ``(ax >>
-2, ay >> 2)``. ``L`` fits 15 bits and a score 27 bits.
+2, ay >> 2)``. The coarse alternate ``(cax, cay)`` is chosen by the same rule
+among the eligible candidates of the other kind, the partial ones when the
+coarse best is whole and the whole ones when it is partial. A CTU whose
+eligible candidates are all of one kind has no alternate. ``L`` fits 15 bits
+and a score 27 bits.
 
 A whole candidate therefore competes by its SAD per sample and a partial one
 by its SAD per counted sample, raised by ``1 / (1 - 2 / sqrt(n))``, so that a
@@ -261,11 +265,20 @@ B2     ``(7, 7)`` of the above-left CTU            ``cx > 0`` and ``cy > 0``
 
 A block's vector is the result of its 8x8 partition.
 
-* ``P1`` is the vector of the first available candidate in that order, or
-  ``(0, 0)`` when none is available (the first CTU of a picture).
+The fill list is the vectors of the available candidates in that order,
+followed by the coarse alternate ``(4 cax, 4 cay)`` when the CTU has one, and
+then ``(0, 0)`` twice.
+
+* ``P1`` is the first vector of the fill list, so the first CTU of a picture
+  takes the coarse alternate.
 * ``P2`` is the co-located vector of the centre block when the co-located
-  field is used. Otherwise it is the vector of the next available candidate
-  after the one that gave ``P1``, or ``(0, 0)`` when there is none.
+  field is used, and otherwise the second vector of the fill list.
+
+The alternate takes the place of a missing neighbour because near the top and
+left picture edges the true window of a CTU is often partial. Off the
+4-sample grid such a window can score worse than a whole one that matches by
+chance, so the coarse best misses it, while the refinement at full resolution
+tells the two apart.
 
 Each predictor is clamped to ``|px| <= RX`` and ``|py| <= RY``. A predictor
 equal to an earlier one after clamping is skipped. The searched set ``V`` is
