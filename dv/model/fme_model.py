@@ -291,8 +291,15 @@ def coarse_search(tile, reference, x0, y0, w, h, crx, cry, anchor):
     rank = tie_rank(positions, (anchor[0] >> 2, anchor[1] >> 2))
     key = scores.ravel() * len(positions) + rank
     key[~eligible.ravel()] = np.iinfo(np.int64).max
-    best = positions[int(np.argmin(key))]
-    return int(best[0]), int(best[1])
+    pick = int(np.argmin(key))
+    best = (int(positions[pick, 0]), int(positions[pick, 1]))
+
+    # alternate among the eligible candidates of the other kind
+    other = eligible.ravel() & (whole.ravel() != whole.ravel()[pick])
+    if not other.any():
+        return best, None
+    pick = int(np.argmin(np.where(other, key, np.iinfo(np.int64).max)))
+    return best, (int(positions[pick, 0]), int(positions[pick, 1]))
 
 
 def block_sads(source, reference, x0, y0, positions):
@@ -351,10 +358,16 @@ def neighbour_candidates(neighbours, r, w, h):
     return candidates
 
 
-def predictor_list(coarse, candidates, colocated, rx, ry):
-    available = [v for v in candidates if v is not None] + [(0, 0), (0, 0)]
-    first = available[0]
-    second = colocated if colocated is not None else available[1]
+def fill_list(candidates, alternate):
+    fill = [v for v in candidates if v is not None]
+    if alternate is not None:
+        fill.append((4 * alternate[0], 4 * alternate[1]))
+    return fill + [(0, 0), (0, 0)]
+
+
+def predictor_list(coarse, fill, colocated, rx, ry):
+    first = fill[0]
+    second = colocated if colocated is not None else fill[1]
     predictors = []
     for p in ((4 * coarse[0], 4 * coarse[1]), first, second):
         p = (max(-rx, min(rx, p[0])), max(-ry, min(ry, p[1])))
@@ -400,6 +413,7 @@ def run_ctu(picture, index, results):
     ctu.valid = [[False] * 169, [False] * 169]
     ctu.positions = [None, None]
     ctu.coarse = [None, None]
+    ctu.alternate = [None, None]
     ctu.predictors = [None, None]
     ctu.neighbours = neighbour_ctus(results, geometry, index)
     left = ctu.neighbours[0]
@@ -421,13 +435,14 @@ def run_ctu(picture, index, results):
         ctu.anchor[r] = anchor
 
         # coarse
-        cbx, cby = coarse_search(ctu.tile, reference, x0, y0, w, h, picture.crx, picture.cry, anchor)
+        (cbx, cby), alternate = coarse_search(ctu.tile, reference, x0, y0, w, h, picture.crx, picture.cry, anchor)
         ctu.coarse[r] = (cbx, cby)
+        ctu.alternate[r] = alternate
 
         # predictors
-        candidates = neighbour_candidates(ctu.neighbours, r, w, h)
+        fill = fill_list(neighbour_candidates(ctu.neighbours, r, w, h), alternate)
         colocated = col[r][centre] if col is not None else None
-        predictors = predictor_list((cbx, cby), candidates, colocated, picture.rx, picture.ry)
+        predictors = predictor_list((cbx, cby), fill, colocated, picture.rx, picture.ry)
         ctu.predictors[r] = predictors
         seen = set()
         for p in predictors:

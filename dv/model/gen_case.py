@@ -705,8 +705,11 @@ def build(case, programs, out_dir, check, write=True):
             for r in range(2):
                 if ctu.searched[r]:
                     points = " ".join(f"{p[0]} {p[1]}" for p in ctu.predictors[r])
+                    alternate = ctu.alternate[r]
+                    alternate = f"1 {alternate[0]} {alternate[1]}" if alternate is not None else "0 0 0"
                     search.append(f"{picture.poc} {ctu.index} {r} {ctu.anchor[r][0]} {ctu.anchor[r][1]} "
-                                  f"{ctu.coarse[r][0]} {ctu.coarse[r][1]} {len(ctu.predictors[r])} {points}")
+                                  f"{ctu.coarse[r][0]} {ctu.coarse[r][1]} {alternate} "
+                                  f"{len(ctu.predictors[r])} {points}")
 
     if write:
         write_files(out_dir, memory, beats, final_host, notify, info)

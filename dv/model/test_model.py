@@ -133,9 +133,9 @@ def test_tie_break_prefers_smaller_norm_then_vy_then_vx():
 def test_coarse_search_on_flat_plane_picks_anchor():
     tile = np.full((16, 16), 5, dtype=np.int64)
     reference = model.Reference(np.full((128, 128), 80), np.full((32, 32), 5))
-    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 8, 4, (9, -7)) == (2, -2)
-    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 8, 4, (0, 0)) == (0, 0)
-    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 1, 1, (-40, 40)) == (-1, 1)
+    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 8, 4, (9, -7))[0] == (2, -2)
+    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 8, 4, (0, 0))[0] == (0, 0)
+    assert model.coarse_search(tile, reference, 64, 64, 64, 64, 1, 1, (-40, 40))[0] == (-1, 1)
 
 
 # coarse search against the specification
@@ -160,8 +160,8 @@ def spec_activity(tile_rows, rows, cols):
 
 
 def spec_coarse(tile, dec, x0, y0, w, h, crx, cry, anchor, gate=True):
-    """The coarse best and, for each candidate, (n, SAD, An, eligible, L, score); without the gate the
-    activity test is left out, to tell where it decides."""
+    """The coarse best, the alternate and, for each candidate, (n, SAD, An, eligible, L, score); without
+    the gate the activity test is left out, to tell where it decides."""
     rows, cols = h // 4, w // 4
     total = rows * cols
     plane_rows, plane_cols = len(dec), len(dec[0])
@@ -172,7 +172,7 @@ def spec_coarse(tile, dec, x0, y0, w, h, crx, cry, anchor, gate=True):
     u0, v0 = x0 // 4, y0 // 4
     ax, ay = anchor[0] >> 2, anchor[1] >> 2
     table = {}
-    best = None
+    best = {True: None, False: None}
     for dy in range(-cry, cry + 1):
         for dx in range(-crx, crx + 1):
             r0 = max(0, -(v0 + dy))
@@ -203,16 +203,22 @@ def spec_coarse(tile, dec, x0, y0, w, h, crx, cry, anchor, gate=True):
             table[(dx, dy)] = (n, sad, act_counted, eligible, weight, score)
             if eligible:
                 key = (score, abs(dx - ax) + abs(dy - ay), abs(dx) + abs(dy), dy, dx)
-                if best is None or key < best:
-                    best = key
-    return SimpleNamespace(best=(best[4], best[3]), table=table, activity=act_all, total=total)
+                if best[whole] is None or key < best[whole]:
+                    best[whole] = key
+    # the kind of the best decides which kind gives the alternate
+    kinds = sorted((key, whole) for whole, key in best.items() if key is not None)
+    winner = kinds[0][0]
+    alternate = (kinds[1][0][4], kinds[1][0][3]) if len(kinds) == 2 else None
+    return SimpleNamespace(best=(winner[4], winner[3]), alternate=alternate, best_whole=kinds[0][1],
+                           table=table, activity=act_all, total=total)
 
 
 def check_coarse(tile, reference, x0, y0, w, h, crx, cry, anchor):
     spec = spec_coarse(tile, reference.dec, x0, y0, w, h, crx, cry, anchor)
-    got = model.coarse_search(tile, reference, x0, y0, w, h, crx, cry, anchor)
+    got, alternate = model.coarse_search(tile, reference, x0, y0, w, h, crx, cry, anchor)
     assert got == spec.best, ((x0, y0, w, h, crx, cry, anchor), got, spec.best, spec.table[spec.best],
                               spec.table.get(tuple(got)))
+    assert alternate == spec.alternate, ((x0, y0, w, h, crx, cry, anchor), alternate, spec.alternate)
     return spec
 
 
@@ -506,6 +512,114 @@ def test_coarse_of_a_picture_follows_the_anchor_rule():
                 assert tuple(ctu.anchor[r]) == tuple(anchor), (ctu.index, r)
                 spec = spec_coarse(tile, refs[r].dec, x0, y0, w, h, rx // 4, ry // 4, anchor)
                 assert tuple(ctu.coarse[r]) == spec.best, (width, height, ctu.index, r, ctu.coarse[r], spec.best)
+                assert ctu.alternate[r] == spec.alternate, (width, height, ctu.index, r, ctu.alternate[r])
+
+
+# coarse alternate
+
+def planted_corners(rng, whole_noise, partial_noise):
+    """CTU 0 of 128x128 with range 8: the tile is planted whole at (8, 8) and, on its bottom-right
+    quarter, partial at (-8, -8), the two plants apart in the plane, each raised on a few samples."""
+    tile = rng.integers(0, 1024, size=(16, 16))
+    dec = rng.integers(0, 1024, size=(32, 32))
+    dec[8:24, 8:24] = tile
+    dec[0:8, 0:8] = tile[8:16, 8:16]
+    dec[8 + 3, 8 + 5] += whole_noise
+    dec[2, 6] += partial_noise
+    return tile, model.Reference(np.zeros((128, 128)), dec)
+
+
+def test_coarse_alternate_of_a_whole_best():
+    rng = np.random.default_rng(41)
+    tile, reference = planted_corners(rng, 0, 3)
+    spec = check_coarse(tile, reference, 0, 0, 64, 64, 8, 8, (0, 0))
+    assert spec.best == (8, 8) and spec.best_whole
+    n, sad, _, eligible, _, _ = spec.table[(-8, -8)]
+    assert spec.alternate == (-8, -8) and (n, sad, eligible) == (64, 3, True)
+    # the alternate is taken whatever the anchor, since every other partial candidate scores more
+    assert check_coarse(tile, reference, 0, 0, 64, 64, 8, 8, (32, 32)).alternate == (-8, -8)
+
+
+def test_coarse_alternate_of_a_partial_best():
+    rng = np.random.default_rng(42)
+    tile, reference = planted_corners(rng, 2, 0)
+    spec = check_coarse(tile, reference, 0, 0, 64, 64, 8, 8, (0, 0))
+    assert spec.best == (-8, -8) and not spec.best_whole
+    assert spec.alternate == (8, 8) and spec.table[(8, 8)][:2] == (256, 2)
+
+
+def test_coarse_without_eligible_partial():
+    rng = np.random.default_rng(43)
+    # inside the plane at every candidate: no partial candidate at all
+    reference = random_reference(rng, 192, 192)
+    tile = rng.integers(0, 1024, size=(16, 16))
+    spec = check_coarse(tile, reference, 64, 64, 64, 64, 4, 4, (0, 0))
+    assert spec.alternate is None and all(entry[0] == 256 for entry in spec.table.values())
+    assert model.coarse_search(tile, reference, 0, 0, 64, 64, 0, 0, (0, 0)) == ((0, 0), None)
+    # activity in column 0 alone, which (-1, 0) leaves out, so the gate rules out the one partial candidate
+    tile = np.full((16, 16), 300)
+    tile[:, 0] = rng.integers(0, 1024, size=16)
+    reference = random_reference(rng, 128, 128)
+    spec = check_coarse(tile, reference, 0, 0, 64, 64, 1, 0, (0, 0))
+    assert spec.table[(-1, 0)][0] == 240 and not spec.table[(-1, 0)][3]
+    assert spec.alternate is None and spec.best_whole
+
+
+def moved_noise_picture(width, height, shift, seed, colmv_use, rx=32, ry=16):
+    """Reference 0 is uniform noise and the source is cut from the same still at the shift, with the
+    co-located field at (4, -4) on every block."""
+    rng = np.random.default_rng(seed)
+    still = rng.integers(0, 1024, size=(height + 64, width + 64))
+    reference = still[32:32 + height, 32:32 + width]
+    source = still[32 + shift[1]:32 + shift[1] + height, 32 + shift[0]:32 + shift[0] + width]
+    geometry = model.Geometry(width, height)
+    tiles = [model.decimate(model.clamped_source(reference, *geometry.ctu(i)[2:4])) for i in range(geometry.count)]
+    refs = [model.Reference(reference, model.decimated_plane(tiles, geometry)), None]
+    colmv = [[[(4, -4)] * 64, [(0, 0)] * 64] for _ in range(geometry.count)]
+    cfg = {"width": width, "height": height, "refs": 1, "range_x": rx, "range_y": ry, "thr_h": 4, "thr_v": 1}
+    job = {"cfg": cfg, "source": source, "ctx": 0, "poc": 1, "epoch": 0, "qp": 30,
+           "qp_row": (65470, 65523, 480), "ref_use": [1, 0], "colmv_use": colmv_use}
+    return model.run_picture(job, refs, colmv), source, refs
+
+
+def test_alternate_finds_a_window_moved_up():
+    # the true window of CTU 0 lies two and a half decimated rows above the plane, off the grid
+    picture, source, refs = moved_noise_picture(128, 64, (2, -14), 1, False)
+    ctu = picture.results[0]
+    spec = spec_coarse(spec_tile(source, 0, 0), refs[0].dec, 0, 0, 64, 64, 8, 4, (0, 0))
+    assert (tuple(ctu.coarse[0]), ctu.alternate[0]) == (spec.best, spec.alternate)
+    # the refinement around the coarse best does not reach the true vector
+    assert spec.best_whole and max(abs(4 * spec.best[0] - 2), abs(4 * spec.best[1] + 14)) > 3
+    assert spec.table[spec.alternate][0] < 256
+    assert ctu.predictors[0][1] == (4 * spec.alternate[0], 4 * spec.alternate[1])
+    assert ctu.vectors[0][0] == (2, -14)
+
+
+def test_fill_list_of_first_ctu_and_top_row():
+    for colmv_use in (False, True):
+        picture, _, _ = moved_noise_picture(192, 128, (6, -13), 2, colmv_use)
+        results = picture.results
+        for ctu in results:
+            best = (4 * ctu.coarse[0][0], 4 * ctu.coarse[0][1])
+            alternate = ctu.alternate[0]
+            alternate = (4 * alternate[0], 4 * alternate[1]) if alternate is not None else None
+            if ctu.index == 0:
+                # first CTU of the picture: no neighbour, so the alternate is P1
+                assert alternate is not None
+                wanted = [best, alternate, (4, -4) if colmv_use else (0, 0)]
+            elif ctu.index in (1, 2):
+                # top row: A1 alone, then the alternate or (0, 0) without the field
+                a1 = results[ctu.index - 1].vectors[0][105 + model.interleave(7, 7)]
+                second = (4, -4) if colmv_use else (alternate if alternate is not None else (0, 0))
+                wanted = [best, a1, second]
+            else:
+                continue
+            deduplicated = []
+            for p in wanted:
+                if p not in deduplicated:
+                    deduplicated.append(p)
+            assert ctu.predictors[0] == deduplicated, (colmv_use, ctu.index, ctu.predictors[0], deduplicated)
+        assert results[0].vectors[0][0] == (6, -13)
 
 
 # predictors
@@ -529,21 +643,47 @@ def test_neighbour_candidates():
     assert model.neighbour_candidates((left, above, above_left, above_right), 1, 64, 64) == [(0, 0)] * 4
 
 
+def test_fill_list():
+    assert model.fill_list([None] * 4, None) == [(0, 0), (0, 0)]
+    assert model.fill_list([None] * 4, (3, -2)) == [(12, -8), (0, 0), (0, 0)]
+    assert model.fill_list([None, None, (16, 0), None], (-1, 0)) == [(16, 0), (-4, 0), (0, 0), (0, 0)]
+    assert model.fill_list([(8, 8), (12, -4), (16, 0), (4, 4)], (3, -2)) == [
+        (8, 8), (12, -4), (16, 0), (4, 4), (12, -8), (0, 0), (0, 0)]
+    # an alternate of (0, 0) is still listed
+    assert model.fill_list([(8, 8), None, None, None], (0, 0)) == [(8, 8), (0, 0), (0, 0), (0, 0)]
+
+
 def test_predictor_list():
     # left and above available and different, co-located field used: the field gives P2
     candidates = [(8, 8), (12, -4), (16, 0), (4, 4)]
-    assert model.predictor_list((1, 2), candidates, (20, 20), 64, 32) == [(4, 8), (8, 8), (20, 20)]
-    # without the field P2 is the next available candidate after the one that gave P1
-    assert model.predictor_list((1, 2), candidates, None, 64, 32) == [(4, 8), (8, 8), (12, -4)]
-    assert model.predictor_list((1, 2), [None, None, (16, 0), (4, 4)], None, 64, 32) == [(4, 8), (16, 0), (4, 4)]
-    assert model.predictor_list((1, 2), [(8, 8), None, None, (4, 4)], None, 64, 32) == [(4, 8), (8, 8), (4, 4)]
-    # equal candidates are no longer passed over, so the duplicate is skipped after clamping
-    assert model.predictor_list((1, 2), [(8, 8), (8, 8), (16, 0), None], None, 64, 32) == [(4, 8), (8, 8)]
-    assert model.predictor_list((1, 2), [(8, 8), None, None, None], None, 64, 32) == [(4, 8), (8, 8), (0, 0)]
-    assert model.predictor_list((1, 2), [None] * 4, (20, 20), 64, 32) == [(4, 8), (0, 0), (20, 20)]
-    assert model.predictor_list((0, 0), [None] * 4, None, 64, 32) == [(0, 0)]
-    assert model.predictor_list((0, 0), [(80, 0), (90, 0), None, None], (5, 5), 64, 32) == [(0, 0), (64, 0), (5, 5)]
-    assert model.predictor_list((0, 0), [(80, 0), (90, 0), None, None], None, 64, 32) == [(0, 0), (64, 0)]
+    fill = model.fill_list(candidates, (5, 5))
+    assert model.predictor_list((1, 2), fill, (20, 20), 64, 32) == [(4, 8), (8, 8), (20, 20)]
+    # without the field P2 is the second of the fill list
+    assert model.predictor_list((1, 2), fill, None, 64, 32) == [(4, 8), (8, 8), (12, -4)]
+    fill = model.fill_list([None, None, (16, 0), (4, 4)], None)
+    assert model.predictor_list((1, 2), fill, None, 64, 32) == [(4, 8), (16, 0), (4, 4)]
+    # equal candidates are not passed over, so the duplicate is skipped after clamping
+    fill = model.fill_list([(8, 8), (8, 8), (16, 0), None], (5, 5))
+    assert model.predictor_list((1, 2), fill, None, 64, 32) == [(4, 8), (8, 8)]
+    # one neighbour: the alternate follows it, else (0, 0)
+    assert model.predictor_list((1, 2), model.fill_list([(8, 8), None, None, None], None), None, 64, 32) == [
+        (4, 8), (8, 8), (0, 0)]
+    assert model.predictor_list((1, 2), model.fill_list([(8, 8), None, None, None], (-3, 1)), None, 64, 32) == [
+        (4, 8), (8, 8), (-12, 4)]
+    # no neighbour: the alternate gives P1
+    assert model.predictor_list((1, 2), model.fill_list([None] * 4, None), (20, 20), 64, 32) == [
+        (4, 8), (0, 0), (20, 20)]
+    assert model.predictor_list((1, 2), model.fill_list([None] * 4, (-2, 0)), (20, 20), 64, 32) == [
+        (4, 8), (-8, 0), (20, 20)]
+    assert model.predictor_list((1, 2), model.fill_list([None] * 4, (-2, 0)), None, 64, 32) == [
+        (4, 8), (-8, 0), (0, 0)]
+    assert model.predictor_list((0, 0), model.fill_list([None] * 4, None), None, 64, 32) == [(0, 0)]
+    # clamping
+    fill = model.fill_list([(80, 0), (90, 0), None, None], (16, -8))
+    assert model.predictor_list((0, 0), fill, (5, 5), 64, 32) == [(0, 0), (64, 0), (5, 5)]
+    assert model.predictor_list((0, 0), fill, None, 64, 32) == [(0, 0), (64, 0)]
+    assert model.predictor_list((0, 0), model.fill_list([None] * 4, (16, -8)), None, 32, 16) == [
+        (0, 0), (32, -16)]
 
 
 def test_predictors_of_a_picture_with_colocated_field():
@@ -561,8 +701,10 @@ def test_predictors_of_a_picture_with_colocated_field():
     for ctu in picture.results:
         coarse = (4 * ctu.coarse[0][0], 4 * ctu.coarse[0][1])
         spatial = [v for v in model.neighbour_candidates(ctu.neighbours, 0, ctu.w, ctu.h) if v is not None]
+        alternate = ctu.alternate[0]
+        fill = spatial + ([(4 * alternate[0], 4 * alternate[1])] if alternate is not None else []) + [(0, 0)]
         wanted = [coarse]
-        for p in (spatial[0] if spatial else (0, 0), (-12 + ctu.index, 8)):
+        for p in (fill[0], (-12 + ctu.index, 8)):
             if p not in wanted:
                 wanted.append(p)
         assert ctu.predictors[0] == wanted, (ctu.index, ctu.predictors[0], wanted)
