@@ -15,6 +15,7 @@ module tb_fme_motion;
   localparam int COLOCATED_MOTION[6][2] = '{
       '{20, 8}, '{-24, 12}, '{36, -16}, '{-40, -20}, '{8, 24}, '{-8, -24}
   };
+  localparam int MOVED_UP[2] = '{2, -14};
 
   typedef struct {
     string name;
@@ -45,6 +46,7 @@ module tb_fme_motion;
   expect_part_t expect_part[CTU_MAX][2][PART_COUNT];
   int expect_anchor[CTU_MAX][2][2];
   int expect_coarse[CTU_MAX][2][2];
+  int expect_alternate[CTU_MAX][2][3];
   int coarse_tile[CTU_MAX][16][16];
   int gate_decides;
   int weight_decides;
@@ -319,13 +321,18 @@ module tb_fme_motion;
       end
     end
     for (int r = 0; r < 2; r++) begin
-      int ax, ay, cbx, cby, best;
+      int ax, ay, cbx, cby;
       bit best_whole;
+      int kind_score[2];
+      int kind_x[2];
+      int kind_y[2];
+      int fill_x[7];
+      int fill_y[7];
+      int filled;
       int ungated_best, ungated_x, ungated_y, flat_best, flat_x, flat_y;
       int spatial_x[4];
       int spatial_y[4];
       bit spatial_ok[4];
-      int listed;
       int px[3];
       int py[3];
       int sad8[8][8];
@@ -336,6 +343,7 @@ module tb_fme_motion;
       end
       expect_anchor[ctu][r] = '{0, 0};
       expect_coarse[ctu][r] = '{0, 0};
+      expect_alternate[ctu][r] = '{0, 0, 0};
       if (!cur.ref_use[r]) continue;
 
       // anchor
@@ -354,10 +362,9 @@ module tb_fme_motion;
       // coarse search
       // The same pass also finds the winners without the activity gate and with the whole
       // weight on partial candidates, so the directed cases can show that both decide.
-      best = -1;
-      cbx = 0;
-      cby = 0;
-      best_whole = 1'b1;
+      kind_score = '{-1, -1};
+      kind_x = '{0, 0};
+      kind_y = '{0, 0};
       ungated_best = -1;
       ungated_x = 0;
       ungated_y = 0;
@@ -375,11 +382,11 @@ module tb_fme_motion;
           score = sad * coarse_weight(count, whole);
           flat_score = sad * coarse_weight(count, 1'b1);
           if (whole || active) begin
-            if (best < 0 || better(score, dx, dy, best, cbx, cby, asr2(ax), asr2(ay))) begin
-              best = score;
-              cbx  = dx;
-              cby  = dy;
-              best_whole = whole;
+            if (kind_score[whole] < 0 || better(score, dx, dy, kind_score[whole], kind_x[whole],
+                                                kind_y[whole], asr2(ax), asr2(ay))) begin
+              kind_score[whole] = score;
+              kind_x[whole] = dx;
+              kind_y[whole] = dy;
             end
             if (flat_best < 0 ||
                 better(flat_score, dx, dy, flat_best, flat_x, flat_y, asr2(ax), asr2(ay))) begin
@@ -395,6 +402,15 @@ module tb_fme_motion;
             ungated_y = dy;
           end
         end
+      end
+
+      // best of the two kinds, the other one the alternate
+      best_whole = kind_score[0] < 0 || better(kind_score[1], kind_x[1], kind_y[1], kind_score[0],
+                                               kind_x[0], kind_y[0], asr2(ax), asr2(ay));
+      cbx  = kind_x[best_whole];
+      cby  = kind_y[best_whole];
+      if (kind_score[!best_whole] >= 0) begin
+        expect_alternate[ctu][r] = '{1, kind_x[!best_whole], kind_y[!best_whole]};
       end
       if (ungated_x != cbx || ungated_y != cby) gate_decides++;
       if (flat_x != cbx || flat_y != cby) weight_decides++;
@@ -427,19 +443,31 @@ module tb_fme_motion;
         spatial_y[3] = expect_part[ctu-pic_cols-1][r][PART_BASE_8+block_z(7, 7)].mvy;
       end
 
-      // P1 the first available, P2 the co-located centre or the next available
-      px[1] = 0;
-      py[1] = 0;
-      px[2] = 0;
-      py[2] = 0;
-      listed = 0;
+      // fill list: the available candidates, the alternate, then (0, 0) twice
+      filled = 0;
       for (int c = 0; c < 4; c++) begin
-        if (spatial_ok[c] && listed < 2) begin
-          px[1+listed] = spatial_x[c];
-          py[1+listed] = spatial_y[c];
-          listed++;
+        if (spatial_ok[c]) begin
+          fill_x[filled] = spatial_x[c];
+          fill_y[filled] = spatial_y[c];
+          filled++;
         end
       end
+      if (expect_alternate[ctu][r][0] != 0) begin
+        fill_x[filled] = 4 * expect_alternate[ctu][r][1];
+        fill_y[filled] = 4 * expect_alternate[ctu][r][2];
+        filled++;
+      end
+      for (int k = 0; k < 2; k++) begin
+        fill_x[filled] = 0;
+        fill_y[filled] = 0;
+        filled++;
+      end
+
+      // P1 the first of the fill list, P2 the co-located centre or the second
+      px[1] = fill_x[0];
+      py[1] = fill_y[0];
+      px[2] = fill_x[1];
+      py[2] = fill_y[1];
       if (cur.colmv_use) begin
         px[2] = colmv_field[ctu][r][centre][0];
         py[2] = colmv_field[ctu][r][centre][1];
@@ -577,6 +605,7 @@ module tb_fme_motion;
             2: value = (x < 100 + 3 * r) ? 200 : 800;
             3: value = ((x / 16 + y / 16) % 2 == 0) ? 300 : ((y > cur.height / 2) ? 301 : 700);
             4: value = noise[0][(x+y)%PIC_W_MAX];
+            9: value = noise[y][x];
             // sample pairs that sum to 1024, so every decimated sample is 512
             5: value = (x % 2 == 0) ? 512 + (noise[y][x/2] - 512) * 3 / 4 :
                                       512 - (noise[y][x/2] - 512) * 3 / 4;
@@ -640,6 +669,7 @@ module tb_fme_motion;
           7: source_picture[y][x] = luma(0, x, y) + noise[y/4][x/4] % 17 - 8 +
               ((x < 4) ? 8 : 0) + ((x >= cur.width - 4) ? 40 : 0);
           8: source_picture[y][x] = (x < 64) ? next_random(1024) : tie_block(y / 4, x / 4 - 16);
+          9: source_picture[y][x] = luma(0, x + MOVED_UP[0], y + MOVED_UP[1]);
           default:
           source_picture[y][x] =
               clamp(luma(0, x + motion_x[k], y + motion_y[k]) + next_random(9) - 4, 0, 1023);
@@ -832,6 +862,7 @@ module tb_fme_motion;
   // result checker
   int results_seen;
   int coarse_seen;
+  int alternates_seen;
   int dones_seen;
   int releases_seen;
   int done_cycle[CTU_MAX];
@@ -939,6 +970,15 @@ module tb_fme_motion;
                  expect_coarse[ctu][r][0], expect_coarse[ctu][r][1],
                  coarse_score(ctu, r, expect_coarse[ctu][r][0], expect_coarse[ctu][r][1]));
       end
+      compare($sformatf("ref %0d alternate valid", r), int'(dut.coarse_alternate_valid),
+              expect_alternate[ctu][r][0], ctu);
+      if (dut.coarse_alternate_valid && expect_alternate[ctu][r][0] != 0) begin
+        compare($sformatf("ref %0d alternate x", r), int'(dut.coarse_alternate_x),
+                expect_alternate[ctu][r][1], ctu);
+        compare($sformatf("ref %0d alternate y", r), int'(dut.coarse_alternate_y),
+                expect_alternate[ctu][r][2], ctu);
+      end
+      if (expect_alternate[ctu][r][0] != 0) alternates_seen++;
       coarse_seen++;
     end
   end
@@ -1048,6 +1088,17 @@ module tb_fme_motion;
       $display("ERROR %s: no near tie of the whole and the one-column window", cur.name);
       errors++;
     end
+    // first CTU: the coarse best misses the window moved up, and only the alternate reaches it
+    if (cur.pattern == 9 && (!expect_alternate[0][0][0] ||
+                             abs_value(4 * expect_coarse[0][0][0] - MOVED_UP[0]) <= 3 &&
+                             abs_value(4 * expect_coarse[0][0][1] - MOVED_UP[1]) <= 3 ||
+                             abs_value(4 * expect_alternate[0][0][1] - MOVED_UP[0]) > 3 ||
+                             abs_value(4 * expect_alternate[0][0][2] - MOVED_UP[1]) > 3 ||
+                             expect_part[0][0][PART_BASE_64].mvx != MOVED_UP[0] ||
+                             expect_part[0][0][PART_BASE_64].mvy != MOVED_UP[1])) begin
+      $display("ERROR %s: CTU 0 does not need the alternate", cur.name);
+      errors++;
+    end
     if (cur.pattern == 7 && (weight_decides == 0 || partial_wins == 0)) begin
       $display("ERROR %s: the partial weight decides %0d coarse searches, partial wins %0d",
                cur.name, weight_decides, partial_wins);
@@ -1065,6 +1116,7 @@ module tb_fme_motion;
     job_slot_cfg[slot].ctu_count = CTU_COUNT_W'(pic_ctus);
     results_seen = 0;
     coarse_seen = 0;
+    alternates_seen = 0;
     case_errors = 0;
     dones_seen = 0;
     releases_seen = 0;
@@ -1120,6 +1172,7 @@ module tb_fme_motion;
         pic_ctus, (pic_ctus > 1) ? interval_sum / (pic_ctus - 1) : 0, interval_max);
     $display("  coarse: %0d partial winners, gate decides %0d, partial weight decides %0d",
              partial_wins, gate_decides, weight_decides);
+    $display("  coarse: %0d alternates", alternates_seen);
     if (case_errors != 0) begin
       $display("case %s: %0d errors", cur.name, case_errors);
     end
@@ -1197,6 +1250,7 @@ module tb_fme_motion;
     cases.push_back('{"edge_gate", 192, 64, 64, 8, 2'b11, 0, 6, 28, 0, 1});
     cases.push_back('{"edge_weight", 192, 128, 16, 8, 2'b11, 1, 7, 29, 1, 0});
     cases.push_back('{"edge_weight_tie", 96, 64, 28, 0, 2'b11, 0, 8, 39, 0, 0});
+    cases.push_back('{"moved_up", 128, 64, 32, 16, 2'b01, 0, 9, 57, 0, 0});
 
     // passes that end short of four rows, narrow columns and the last row of the range
     for (int s = 0; s < 8; s++) begin
