@@ -68,8 +68,8 @@ PERF_CYCLES_small ?= 10000
 
 # measurement cases short enough for make test, and the release measurements of make perf
 PERF_QUICK_large   ?= narrow_column switch_2160_1080 wide_pan window_step0_wide wide_sustained \
-                      window_alternating $(TRUTH_QUICK)
-PERF_QUICK_small   ?= narrow_column $(TRUTH_QUICK)
+                      window_alternating $(TRUTH_QUICK) truth_edge_512x192_26_n42_seed1
+PERF_QUICK_small   ?= narrow_column $(TRUTH_QUICK) truth_edge_384x128_46_n54_seed1
 # two truth clips, one noise and one smooth still, that make test runs as well
 TRUTH_QUICK ?= truth_noise_30_2_seed1 truth_smooth_n120_n52_seed1
 # true displacement on noise and smooth stills at displacements off the 4-sample grid and near
@@ -82,10 +82,18 @@ TRUTH_CLIPS ?= truth_noise_30_2_seed1 truth_noise_30_2_seed2 truth_noise_n61_n7_
                truth_smooth_13_45_seed1 truth_smooth_13_45_seed2 truth_smooth_n120_n52_seed1 \
                truth_smooth_n120_n52_seed2 truth_smooth_125_n61_seed1 truth_smooth_125_n61_seed2 \
                truth_smooth_512x256_30_2_seed1
+# true windows across the top or left picture edge on hashed noise stills, two stills each, at the
+# picture size of one build
+TRUTH_EDGE_large ?= truth_edge_512x192_26_n42_seed1 truth_edge_512x192_26_n42_seed2 \
+                    truth_edge_512x192_46_n54_seed1 truth_edge_512x192_46_n54_seed2 \
+                    truth_edge_512x192_n87_n10_seed1 truth_edge_512x192_n87_n10_seed2
+TRUTH_EDGE_small ?= truth_edge_384x128_26_n42_seed1 truth_edge_384x128_26_n42_seed2 \
+                    truth_edge_384x128_46_n54_seed1 truth_edge_384x128_46_n54_seed2 \
+                    truth_edge_384x128_n87_n10_seed1 truth_edge_384x128_n87_n10_seed2
 PERF_RELEASE_large ?= perf_2160p perf_contexts_large perf_contexts_large_1920 perf_contexts_narrow \
                       perf_contexts_rows2 perf_contexts_rows3 truth_horizontal truth_vertical truth_noise \
-                      truth_testsrc $(TRUTH_CLIPS)
-PERF_RELEASE_small ?= perf_1080p perf_contexts_small $(TRUTH_CLIPS)
+                      truth_testsrc $(TRUTH_CLIPS) $(TRUTH_EDGE_large)
+PERF_RELEASE_small ?= perf_1080p perf_contexts_small $(TRUTH_CLIPS) $(TRUTH_EDGE_small)
 
 PERF_MEASURED       = $(sort $(foreach build,large small,$(PERF_QUICK_$(build)) $(PERF_RELEASE_$(build))))
 
@@ -108,10 +116,13 @@ PERF_ARGS_truth_noise         = $(PERF_TRUTH)
 PERF_ARGS_truth_testsrc       = $(PERF_TRUTH)
 PERF_ARGS_wide_sustained      = +sustained_after=2 $(PERF_HELD)
 PERF_ARGS_window_alternating  = +sustained_after=1 $(PERF_HELD)
-$(foreach clip,$(TRUTH_CLIPS),$(eval PERF_ARGS_$(clip) = $$(PERF_TRUTH)))
+TRUTH_ALL = $(TRUTH_CLIPS) $(TRUTH_EDGE_large) $(TRUTH_EDGE_small)
+$(foreach clip,$(TRUTH_ALL),$(eval PERF_ARGS_$(clip) = $$(PERF_TRUTH)))
 
 # failing measurements kept in, each also a known issue in the README
-PERF_KNOWN ?= perf-large-perf_contexts_rows2 perf-large-perf_contexts_rows3
+PERF_KNOWN ?= perf-large-perf_contexts_rows2 perf-large-perf_contexts_rows3 \
+              perf-large-truth_edge_512x192_46_n54_seed2 perf-small-truth_edge_384x128_26_n42_seed1 \
+              perf-small-truth_edge_384x128_26_n42_seed2 perf-small-truth_edge_384x128_46_n54_seed2
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
 # reference, the same case without the retune, with the memory and notify port held to fixed
