@@ -107,6 +107,14 @@ coarse score, the SAD times the weight of the    model, motion,              non
 counted samples, ahead of the tie-break          coarse_partial_noise
 coarse search of tiles of two decimated rows     coarse_tiny_ctus            none
 or columns
+coarse alternate of the other kind, and none     model, motion               none
+when every eligible candidate is whole
+fill list of the refinement predictors: first    model, motion (moved_up)    none
+CTU, top row, with and without the field
+true-displacement share with true windows        truth_edge clips of         none
+across the top or left picture edge              dv/Makefile, one at each
+                                                 build in ``make test``,
+                                                 ``make -C dv perf``
 true-displacement share of the coarse rule on    the two ``TRUTH_QUICK``     none
 noise and smooth pans off the 4-sample grid or   clips of dv/Makefile at
 near the range limits                            both builds, ``make -C dv
