@@ -21,33 +21,54 @@ bind fme_motion fme_motion_checker u_fme_motion_checker (
     .tc_me_open_ready     (tc_me_open_ready),
     .me_tc_open           (me_tc_open),
     .me_tc_write_valid    (me_tc_write_valid),
-    .me_tc_write          (me_tc_write)
+    .me_tc_write          (me_tc_write),
+    .refine_load          (refine_load),
+    .refine_load_ref      (refine_load_ref),
+    .listed_held_x        (listed_x_q),
+    .listed_held_y        (listed_y_q),
+    .listed_held_differ   (listed_differ_q),
+    .listed_now_x         (listed_x),
+    .listed_now_y         (listed_y)
 );
 `endif
 
 `ifndef SYNTHESIS
 bind fme_motion_coarse fme_motion_coarse_checker #(
-    .ENGINES(ENGINES)
+    .ENGINES(ENGINES),
+    .ORDER_W(ORDER_W)
 ) u_fme_motion_coarse_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .column_arrive (column_arrive),
-    .column_turn   (column_arrive_meta.turn),
-    .column_reverse(column_arrive_meta.reverse),
-    .launch_active (launch_active_q),
-    .launch_last   (launch_last),
-    .launch_lanes  (launch_meta_q.lanes),
-    .range_x       (scan_range_x_q),
-    .range_y       (scan_range_y_q),
-    .lane_stage    (engine_meta_valid_q[ENGINE_LATENCY-1]),
-    .lane_first    (lane_meta.first),
-    .lane_last     (lane_meta.last),
-    .lane_valid    (lane_slot_d),
-    .lane_dx       (lane_dx),
-    .lane_dy       (lane_dy),
-    .table_build   (|build_step_q),
-    .table_read    (column_valid_q[0] && column_meta_q[0].candidate),
-    .best_valid    (best_valid_q),
-    .done          (done_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .column_arrive   (column_arrive),
+    .column_turn     (column_arrive_meta.turn),
+    .column_reverse  (column_arrive_meta.reverse),
+    .launch_active   (launch_active_q),
+    .launch_last     (launch_last),
+    .launch_lanes    (launch_meta_q.lanes),
+    .range_x         (scan_range_x_q),
+    .range_y         (scan_range_y_q),
+    .lane_stage      (engine_meta_valid_q[ENGINE_LATENCY-1]),
+    .lane_first      (lane_meta.first),
+    .lane_last       (lane_meta.last),
+    .lane_valid      (lane_slot_d),
+    .lane_whole      (lane_whole_d),
+    .lane_dx         (lane_dx),
+    .lane_dy         (lane_dy),
+    .table_build     (|build_step_q),
+    .table_read      (column_valid_q[0] && column_meta_q[0].candidate),
+    .whole_valid     (best_valid_q[WHOLE]),
+    .whole_order     (best_order[WHOLE]),
+    .whole_x         (best_q[WHOLE].dx),
+    .whole_y         (best_q[WHOLE].dy),
+    .partial_valid   (best_valid_q[PARTIAL]),
+    .partial_order   (best_order[PARTIAL]),
+    .partial_x       (best_q[PARTIAL].dx),
+    .partial_y       (best_q[PARTIAL].dy),
+    .done            (done_q),
+    .best_x          (coarse_ctl_best_x),
+    .best_y          (coarse_ctl_best_y),
+    .alternate_valid (coarse_ctl_alternate_valid),
+    .alternate_x     (coarse_ctl_alternate_x),
+    .alternate_y     (coarse_ctl_alternate_y)
 );
 `endif

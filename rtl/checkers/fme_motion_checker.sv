@@ -25,8 +25,15 @@ module fme_motion_checker
     input logic                           me_tc_write_valid,
     // Only the control fields of a store write are checked here.
     // verilator lint_off UNUSEDSIGNAL
-    input result_write_t                  me_tc_write
+    input result_write_t                  me_tc_write,
     // verilator lint_on UNUSEDSIGNAL
+    input logic                           refine_load,
+    input logic                           refine_load_ref,
+    input mv_component_t  [REF_COUNT-1:0][1:0] listed_held_x,
+    input mv_component_t  [REF_COUNT-1:0][1:0] listed_held_y,
+    input logic           [REF_COUNT-1:0] listed_held_differ,
+    input mv_component_t  [REF_COUNT-1:0][1:0] listed_now_x,
+    input mv_component_t  [REF_COUNT-1:0][1:0] listed_now_y
 );
 
   localparam int READ_LATENCY = (WIN_FULL_LATENCY > WIN_DEC_LATENCY) ?
@@ -41,10 +48,19 @@ module fme_motion_checker
   logic                           checker_token_take;
   logic                           checker_open_fire;
   logic                           checker_close;
+  logic                           checker_listed_current;
 
   assign checker_token_take = sf_me_token_valid && sf_me_token_ready;
   assign checker_open_fire  = me_tc_open_valid && tc_me_open_ready;
   assign checker_close      = me_tc_write_valid && me_tc_write.last;
+
+  // fill list that a load reads against the one its own cycle would give
+  assign checker_listed_current =
+      listed_held_x[refine_load_ref] == listed_now_x[refine_load_ref] &&
+      listed_held_y[refine_load_ref] == listed_now_y[refine_load_ref] &&
+      listed_held_differ[refine_load_ref] ==
+      ((listed_now_x[refine_load_ref][1] != listed_now_x[refine_load_ref][0]) ||
+       (listed_now_y[refine_load_ref][1] != listed_now_y[refine_load_ref][0]));
 
   // window reads still in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,6 +192,11 @@ module fme_motion_checker
   motion_done_closed_a :
   assert property (me_win_ctu_done |-> checker_dones_q < checker_opens_q)
   else $error("motion: CTU done before it was opened");
+
+  // the fill list is registered a cycle ahead, so a load needs it unchanged since then
+  motion_fill_current_a :
+  assert property (refine_load |-> checker_listed_current)
+  else $error("motion: refinement load read a fill list older than its inputs");
 
   motion_source_read_a :
   assert property (me_sf_rd_en |-> checker_releases_q < checker_tokens_q)

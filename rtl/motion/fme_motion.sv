@@ -109,6 +109,9 @@ module fme_motion
   mv_t [REF_COUNT-1:0] centre_q;
   mv_component_t [REF_COUNT-1:0] coarse_x_q;
   mv_component_t [REF_COUNT-1:0] coarse_y_q;
+  logic [REF_COUNT-1:0] alternate_valid_q;
+  mv_component_t [REF_COUNT-1:0] alternate_x_q;
+  mv_component_t [REF_COUNT-1:0] alternate_y_q;
   mv_component_t [REF_COUNT-1:0][1:0] listed_x_q;
   mv_component_t [REF_COUNT-1:0][1:0] listed_y_q;
   logic [REF_COUNT-1:0] listed_differ_q;
@@ -150,6 +153,9 @@ module fme_motion
   logic coarse_done_ref;
   mv_component_t coarse_best_x;
   mv_component_t coarse_best_y;
+  logic coarse_alternate_valid;
+  mv_component_t coarse_alternate_x;
+  mv_component_t coarse_alternate_y;
   logic refine_load;
   logic refine_load_idle;
   logic refine_load_ref;
@@ -193,6 +199,11 @@ module fme_motion
   mv_component_t limit_y;
   mv_component_t coarse_candidate_x;
   mv_component_t coarse_candidate_y;
+  mv_component_t alternate_candidate_x;
+  mv_component_t alternate_candidate_y;
+  logic [REF_COUNT-1:0] fill_alternate_valid;
+  mv_component_t [REF_COUNT-1:0] fill_alternate_x;
+  mv_component_t [REF_COUNT-1:0] fill_alternate_y;
   mv_component_t [2:0] predictor_x;
   mv_component_t [2:0] predictor_y;
   logic [1:0] predictor_count;
@@ -409,11 +420,39 @@ module fme_motion
   assign limit_y = mv_component_t'({1'b0, ctu_q.limit_y});
   assign coarse_candidate_x = clamp_vector(coarse_best_x <<< 2, limit_x);
   assign coarse_candidate_y = clamp_vector(coarse_best_y <<< 2, limit_y);
+  assign alternate_candidate_x = clamp_vector(coarse_alternate_x <<< 2, limit_x);
+  assign alternate_candidate_y = clamp_vector(coarse_alternate_y <<< 2, limit_y);
 
   always_ff @(posedge clk) begin
     if (coarse_done) begin
-      coarse_x_q[coarse_done_ref] <= coarse_candidate_x;
-      coarse_y_q[coarse_done_ref] <= coarse_candidate_y;
+      coarse_x_q[coarse_done_ref]    <= coarse_candidate_x;
+      coarse_y_q[coarse_done_ref]    <= coarse_candidate_y;
+      alternate_x_q[coarse_done_ref] <= alternate_candidate_x;
+      alternate_y_q[coarse_done_ref] <= alternate_candidate_y;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alternate_valid_q <= '0;
+    end else if (coarse_done) begin
+      alternate_valid_q[coarse_done_ref] <= coarse_alternate_valid;
+    end
+  end
+
+  // A load can follow the done pulse by one cycle and reads the fill list registered in
+  // the cycle before, so the alternate of the done pulse is passed to the fill list directly.
+  always_comb begin
+    for (int r = 0; r < REF_COUNT; r++) begin
+      if (coarse_done && (coarse_done_ref == 1'(r))) begin
+        fill_alternate_valid[r] = coarse_alternate_valid;
+        fill_alternate_x[r]     = alternate_candidate_x;
+        fill_alternate_y[r]     = alternate_candidate_y;
+      end else begin
+        fill_alternate_valid[r] = alternate_valid_q[r];
+        fill_alternate_x[r]     = alternate_x_q[r];
+        fill_alternate_y[r]     = alternate_y_q[r];
+      end
     end
   end
 
@@ -452,38 +491,41 @@ module fme_motion
   fme_motion_coarse #(
       .ENGINES(ENGINES)
   ) u_coarse (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ctl_coarse_start         (coarse_start),
-      .ctl_coarse_ref           (coarse_ref),
-      .ctl_coarse_tile          (tile_q),
-      .ctl_coarse_rows          (5'(ctu_q.tag.height_in[IN_CTU_W-1:2])),
-      .ctl_coarse_columns       (5'(ctu_q.tag.width_in[IN_CTU_W-1:2])),
-      .ctl_coarse_cx            (ctu_q.tag.cx),
-      .ctl_coarse_cy            (ctu_q.tag.cy),
-      .ctl_coarse_range_x       (ctu_q.range_x),
-      .ctl_coarse_range_y       (ctu_q.range_y),
-      .ctl_coarse_dec_width     (ctu_q.dec_width),
-      .ctl_coarse_dec_height    (ctu_q.dec_height),
-      .ctl_coarse_anchor_x      (anchor_q[ref_q].mvx >>> 2),
-      .ctl_coarse_anchor_y      (anchor_q[ref_q].mvy >>> 2),
-      .ctl_coarse_anchor_again  (anchor_again_q),
-      .coarse_ctl_scan_idle     (coarse_scan_idle),
-      .coarse_ctl_launch_idle   (coarse_launch_idle),
-      .coarse_ctl_done          (coarse_done),
-      .coarse_ctl_done_ref      (coarse_done_ref),
-      .coarse_ctl_best_x        (coarse_best_x),
-      .coarse_ctl_best_y        (coarse_best_y),
-      .coarse_engine_valid      (coarse_engine_valid),
-      .coarse_engine_source     (coarse_engine_source),
-      .coarse_engine_reference  (coarse_engine_reference),
-      .coarse_engine_row_mask   (coarse_engine_row_mask),
-      .coarse_engine_column_mask(coarse_engine_column_mask),
-      .engine_coarse_sad        (engine_out_sad),
-      .me_win_dec_req_valid     (me_win_dec_req_valid),
-      .win_me_dec_req_ready     (win_me_dec_req_ready),
-      .me_win_dec_req           (me_win_dec_req),
-      .win_me_dec_column        (win_me_dec_column)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctl_coarse_start          (coarse_start),
+      .ctl_coarse_ref            (coarse_ref),
+      .ctl_coarse_tile           (tile_q),
+      .ctl_coarse_rows           (5'(ctu_q.tag.height_in[IN_CTU_W-1:2])),
+      .ctl_coarse_columns        (5'(ctu_q.tag.width_in[IN_CTU_W-1:2])),
+      .ctl_coarse_cx             (ctu_q.tag.cx),
+      .ctl_coarse_cy             (ctu_q.tag.cy),
+      .ctl_coarse_range_x        (ctu_q.range_x),
+      .ctl_coarse_range_y        (ctu_q.range_y),
+      .ctl_coarse_dec_width      (ctu_q.dec_width),
+      .ctl_coarse_dec_height     (ctu_q.dec_height),
+      .ctl_coarse_anchor_x       (anchor_q[ref_q].mvx >>> 2),
+      .ctl_coarse_anchor_y       (anchor_q[ref_q].mvy >>> 2),
+      .ctl_coarse_anchor_again   (anchor_again_q),
+      .coarse_ctl_scan_idle      (coarse_scan_idle),
+      .coarse_ctl_launch_idle    (coarse_launch_idle),
+      .coarse_ctl_done           (coarse_done),
+      .coarse_ctl_done_ref       (coarse_done_ref),
+      .coarse_ctl_best_x         (coarse_best_x),
+      .coarse_ctl_best_y         (coarse_best_y),
+      .coarse_ctl_alternate_valid(coarse_alternate_valid),
+      .coarse_ctl_alternate_x    (coarse_alternate_x),
+      .coarse_ctl_alternate_y    (coarse_alternate_y),
+      .coarse_engine_valid       (coarse_engine_valid),
+      .coarse_engine_source      (coarse_engine_source),
+      .coarse_engine_reference   (coarse_engine_reference),
+      .coarse_engine_row_mask    (coarse_engine_row_mask),
+      .coarse_engine_column_mask (coarse_engine_column_mask),
+      .engine_coarse_sad         (engine_out_sad),
+      .me_win_dec_req_valid      (me_win_dec_req_valid),
+      .win_me_dec_req_ready      (win_me_dec_req_ready),
+      .me_win_dec_req            (me_win_dec_req),
+      .win_me_dec_column         (win_me_dec_column)
   );
 
   // predictors
@@ -494,9 +536,9 @@ module fme_motion
     end
   end
 
-  // Spatial candidates are taken a cycle ahead of any load from the snapshot, the CTU
-  // context and the co-located centre, which hold still from the co-located step to the end
-  // of the CTU. A load needs a finished coarse search, so it comes later.
+  // Fill list of each reference, registered a cycle ahead of any load. The snapshot, the
+  // CTU context and the co-located centre hold still from the co-located step to the end of
+  // the CTU, and the alternate from its done pulse, which comes before the load.
   always_comb begin
     logic [2:0] left_index;
     logic [2:0] above_index;
@@ -517,9 +559,9 @@ module fme_motion
       spatial[2] = snapshot.above[r][above_index];
       spatial[3] = snapshot.above_left[r];
 
-      // first and second available, walked from the back
-      first_x  = '0;
-      first_y  = '0;
+      // first and second of the fill list, walked from the back
+      first_x  = fill_alternate_valid[r] ? fill_alternate_x[r] : '0;
+      first_y  = fill_alternate_valid[r] ? fill_alternate_y[r] : '0;
       second_x = '0;
       second_y = '0;
       for (int c = 3; c >= 0; c--) begin

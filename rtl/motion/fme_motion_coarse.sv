@@ -25,6 +25,9 @@ module fme_motion_coarse
     output logic coarse_ctl_done_ref,
     output mv_component_t coarse_ctl_best_x,
     output mv_component_t coarse_ctl_best_y,
+    output logic coarse_ctl_alternate_valid,
+    output mv_component_t coarse_ctl_alternate_x,
+    output mv_component_t coarse_ctl_alternate_y,
     output logic coarse_engine_valid,
     output dec_tile_t coarse_engine_source,
     output logic [ENGINES-1:0][DEC_TILE-1:0][DEC_TILE-1:0][SAMPLE_W-1:0] coarse_engine_reference,
@@ -48,12 +51,16 @@ module fme_motion_coarse
   localparam int COUNT_W = 9;
   localparam int WEIGHT_W = 15;
   localparam int SCORE_W = 27;
+  localparam int ORDER_W = SCORE_W + KEY_W;
   localparam int ACT_W = SAMPLE_W + 1;
   localparam int ROW_ACT_W = ACT_W + 4;
   localparam int TILE_ACT_W = ACT_W + 8;
   localparam int BUILD_COLUMNS = 2;
   localparam int BUILD_STEPS = DEC_TILE / BUILD_COLUMNS;
   localparam int GATE_FIRST = 3;
+  localparam int KINDS = 2;
+  localparam int WHOLE = 0;
+  localparam int PARTIAL = 1;
 
   typedef logic signed [DEC_COORD_W-1:0] dec_coord_t;
 
@@ -75,6 +82,7 @@ module fme_motion_coarse
     logic [BOUND_W-1:0]                  column_hi;
     logic [LANES-1:0][BOUND_W-1:0]       row_lo;
     logic [LANES-1:0][BOUND_W-1:0]       row_hi;
+    logic [LANES-1:0]                    whole;
     logic [LANES-1:0]                    eligible;
     logic [LANES-1:0][WEIGHT_W-1:0]      weight;
   } gate_t;
@@ -98,6 +106,7 @@ module fme_motion_coarse
     mv_component_t dy_base;
     logic [2:0]    lanes;
     logic [1:0]    lane;
+    logic [LANES-1:0] whole;
     logic [LANES-1:0] eligible;
     logic [LANES-1:0][WEIGHT_W-1:0] weight;
   } engine_meta_t;
@@ -114,6 +123,14 @@ module fme_motion_coarse
     mv_component_t    dx;
     mv_component_t    dy;
   } coarse_key_t;
+
+  typedef struct packed {
+    mv_component_t best_x;
+    mv_component_t best_y;
+    logic          alternate_valid;
+    mv_component_t alternate_x;
+    mv_component_t alternate_y;
+  } coarse_result_t;
 
   // scan state
   logic scan_active_q;
@@ -221,9 +238,10 @@ module fme_motion_coarse
   logic [LANES-1:0][DEC_TILE-1:0] launch_row_mask;
   logic [DEC_TILE-1:0] launch_column_mask;
 
-  // candidate compare
+  // candidate compare, one tree and one running best per kind
   logic [ENGINES-1:0] lane_slot_d;
-  logic [ENGINES-1:0] lane_valid_s1;
+  logic [ENGINES-1:0] lane_whole_d;
+  logic [KINDS-1:0][ENGINES-1:0] lane_valid_s1;
   coarse_key_t [ENGINES-1:0] lane_key_s1;
   logic [ENGINES-1:0] lane_valid_d;
   coarse_key_t [ENGINES-1:0] lane_key_d;
@@ -234,13 +252,22 @@ module fme_motion_coarse
   pick_meta_t pick_meta_s2;
   logic pick_slot_s1;
   logic pick_slot_s2;
-  logic pick_valid_s2;
-  coarse_key_t pick_key_s2;
-  logic pick_valid_d;
-  coarse_key_t pick_key_d;
-  coarse_key_t best_q;
-  logic best_valid_q;
-  logic best_take;
+  logic [KINDS-1:0] pick_valid_s2;
+  coarse_key_t [KINDS-1:0] pick_key_s2;
+  logic [KINDS-1:0] pick_valid_d;
+  coarse_key_t [KINDS-1:0] pick_key_d;
+  coarse_key_t [KINDS-1:0] best_q;
+  logic [KINDS-1:0] best_valid_q;
+  logic [KINDS-1:0] best_held;
+  logic [KINDS-1:0][ORDER_W-1:0] pick_order;
+  logic [KINDS-1:0][ORDER_W-1:0] best_order;
+  logic [KINDS-1:0] best_take;
+  logic [KINDS-1:0] best_valid;
+  coarse_key_t [KINDS-1:0] best_next;
+  logic partial_less_q;
+  logic partial_less;
+  logic partial_first;
+  coarse_result_t result_q;
   logic done_q;
   logic done_ref_q;
 
@@ -554,6 +581,7 @@ module fme_motion_coarse
         column_hi: s3_column_hi_q,
         row_lo: s3_row_lo_q,
         row_hi: s3_row_hi_q,
+        whole: gate_whole,
         eligible: gate_eligible,
         weight: gate_weight
     };
@@ -660,6 +688,7 @@ module fme_motion_coarse
         dy_base: launch_meta_q.dy_base,
         lanes: launch_meta_q.lanes,
         lane: launch_meta_q.lane,
+        whole: launch_meta_q.gate.whole,
         eligible: launch_meta_q.gate.eligible,
         weight: launch_meta_q.gate.weight
     };
@@ -696,6 +725,7 @@ module fme_motion_coarse
       lane = (ENGINES > 1) ? 2'(e) : lane_meta.lane;
       lane_slot_d[e] = engine_meta_valid_q[ENGINE_LATENCY-1] && (3'(lane) < lane_meta.lanes);
       lane_valid_d[e] = lane_slot_d[e] && lane_meta.eligible[lane];
+      lane_whole_d[e] = lane_meta.whole[lane];
       sad = SAD_W'(engine_coarse_sad[e][0]) + SAD_W'(engine_coarse_sad[e][1]) +
           SAD_W'(engine_coarse_sad[e][2]) + SAD_W'(engine_coarse_sad[e][3]);
       lane_key_d[e].score = SCORE_W'(SCORE_W'(sad) * SCORE_W'(lane_meta.weight[lane]));
@@ -710,7 +740,8 @@ module fme_motion_coarse
       lane_valid_s1 <= '0;
       pick_slot_s1  <= 1'b0;
     end else begin
-      lane_valid_s1 <= lane_valid_d;
+      lane_valid_s1[WHOLE]   <= lane_valid_d & lane_whole_d;
+      lane_valid_s1[PARTIAL] <= lane_valid_d & ~lane_whole_d;
       pick_slot_s1  <= engine_meta_valid_q[ENGINE_LATENCY-1];
     end
   end
@@ -720,46 +751,43 @@ module fme_motion_coarse
     pick_meta_s1 <= '{ref_sel: lane_meta.ref_sel, first: lane_meta.first, last: lane_meta.last};
   end
 
-  // least key of the lanes, as a two-level tree
-  function automatic logic key_less(logic [SCORE_W+KEY_W-1:0] left, logic [SCORE_W+KEY_W-1:0] right);
-    return left < right;
-  endfunction
-
-  if (ENGINES == 1) begin : g_pick_single
-    assign pick_valid_d = lane_valid_s1[0];
-    assign pick_key_d   = lane_key_s1[0];
-  end else begin : g_pick_tree
-    always_comb begin
-      logic        [1:0]                  pair_valid;
-      coarse_key_t [1:0]                  pair_key;
-      logic        [3:0][SCORE_W+KEY_W-1:0] lane_order;
-      logic        [1:0][SCORE_W+KEY_W-1:0] pair_order;
-      for (int e = 0; e < 4; e++) begin
-        lane_order[e] = {lane_key_s1[e].score, lane_key_s1[e].rank};
-      end
-      for (int h = 0; h < 2; h++) begin
-        pair_valid[h] = lane_valid_s1[2*h] || lane_valid_s1[2*h+1];
-        if (lane_valid_s1[2*h+1] && (!lane_valid_s1[2*h] || key_less(
-                lane_order[2*h+1], lane_order[2*h]
-            ))) begin
-          pair_key[h] = lane_key_s1[2*h+1];
-        end else begin
-          pair_key[h] = lane_key_s1[2*h];
+  // least key of each kind's lanes, as a two-level tree
+  for (genvar k = 0; k < KINDS; k++) begin : g_kind
+    if (ENGINES == 1) begin : g_pick_single
+      assign pick_valid_d[k] = lane_valid_s1[k][0];
+      assign pick_key_d[k]   = lane_key_s1[0];
+    end else begin : g_pick_tree
+      always_comb begin
+        logic        [1:0]              pair_valid;
+        coarse_key_t [1:0]              pair_key;
+        logic        [3:0][ORDER_W-1:0] lane_order;
+        logic        [1:0][ORDER_W-1:0] pair_order;
+        for (int e = 0; e < 4; e++) begin
+          lane_order[e] = {lane_key_s1[e].score, lane_key_s1[e].rank};
         end
-        pair_order[h] = {pair_key[h].score, pair_key[h].rank};
-      end
-      pick_valid_d = |pair_valid;
-      if (pair_valid[1] && (!pair_valid[0] || key_less(pair_order[1], pair_order[0]))) begin
-        pick_key_d = pair_key[1];
-      end else begin
-        pick_key_d = pair_key[0];
+        for (int h = 0; h < 2; h++) begin
+          pair_valid[h] = lane_valid_s1[k][2*h] || lane_valid_s1[k][2*h+1];
+          if (lane_valid_s1[k][2*h+1] && (!lane_valid_s1[k][2*h] ||
+                                          lane_order[2*h+1] < lane_order[2*h])) begin
+            pair_key[h] = lane_key_s1[2*h+1];
+          end else begin
+            pair_key[h] = lane_key_s1[2*h];
+          end
+          pair_order[h] = {pair_key[h].score, pair_key[h].rank};
+        end
+        pick_valid_d[k] = |pair_valid;
+        if (pair_valid[1] && (!pair_valid[0] || pair_order[1] < pair_order[0])) begin
+          pick_key_d[k] = pair_key[1];
+        end else begin
+          pick_key_d[k] = pair_key[0];
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_s2 <= 1'b0;
+      pick_valid_s2 <= '0;
       pick_slot_s2  <= 1'b0;
     end else begin
       pick_valid_s2 <= pick_valid_d;
@@ -772,23 +800,62 @@ module fme_motion_coarse
     pick_meta_s2 <= pick_meta_s1;
   end
 
-  // Running best, restarted by the first column of each search, so the next search can
-  // start while this one drains. A column whose lanes are all ineligible still restarts it
-  // and still ends the search. The done pulse shows the final best of its own search.
-  assign best_take = pick_valid_s2 && (pick_meta_s2.first || !best_valid_q ||
-      ({pick_key_s2.score, pick_key_s2.rank} < {best_q.score, best_q.rank}));
+  // Running bests of each kind, restarted by the first column of each search, so the next
+  // search can start while this one drains. A column whose lanes are all ineligible still
+  // restarts them and still ends the search.
+  always_comb begin
+    for (int k = 0; k < KINDS; k++) begin
+      pick_order[k] = {pick_key_s2[k].score, pick_key_s2[k].rank};
+      best_order[k] = {best_q[k].score, best_q[k].rank};
+      best_held[k]  = best_valid_q[k] && !pick_meta_s2.first;
+      best_take[k]  = pick_valid_s2[k] && (!best_held[k] || pick_order[k] < best_order[k]);
+      best_valid[k] = pick_valid_s2[k] || best_held[k];
+      best_next[k]  = best_take[k] ? pick_key_s2[k] : best_q[k];
+    end
+  end
+
+  // The order of the two bests is taken from the compare of the keys they will hold, each
+  // pairing compared beside the takes, so that no compare waits for another.
+  always_comb begin
+    if (best_take[WHOLE] && best_take[PARTIAL]) begin
+      partial_less = pick_order[PARTIAL] < pick_order[WHOLE];
+    end else if (best_take[WHOLE]) begin
+      partial_less = best_order[PARTIAL] < pick_order[WHOLE];
+    end else if (best_take[PARTIAL]) begin
+      partial_less = pick_order[PARTIAL] < best_order[WHOLE];
+    end else begin
+      partial_less = partial_less_q;
+    end
+    partial_first = best_valid[PARTIAL] && (!best_valid[WHOLE] || partial_less);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      best_valid_q <= 1'b0;
+      best_valid_q <= '0;
     end else if (pick_slot_s2) begin
-      best_valid_q <= pick_valid_s2 || (best_valid_q && !pick_meta_s2.first);
+      best_valid_q <= best_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (best_take) begin
-      best_q <= pick_key_s2;
+    for (int k = 0; k < KINDS; k++) begin
+      if (best_take[k]) begin
+        best_q[k] <= pick_key_s2[k];
+      end
+    end
+  end
+
+  // coarse best and alternate, which the done pulse shows for its own search
+  always_ff @(posedge clk) begin
+    if (pick_slot_s2) begin
+      partial_less_q <= partial_less;
+      result_q <= '{
+          best_x: partial_first ? best_next[PARTIAL].dx : best_next[WHOLE].dx,
+          best_y: partial_first ? best_next[PARTIAL].dy : best_next[WHOLE].dy,
+          alternate_valid: &best_valid,
+          alternate_x: partial_first ? best_next[WHOLE].dx : best_next[PARTIAL].dx,
+          alternate_y: partial_first ? best_next[WHOLE].dy : best_next[PARTIAL].dy
+      };
     end
   end
 
@@ -802,11 +869,14 @@ module fme_motion_coarse
     end
   end
 
-  assign coarse_ctl_scan_idle   = scan_idle;
-  assign coarse_ctl_launch_idle = scan_idle && !(|column_valid_q) && !launch_active_q;
-  assign coarse_ctl_done        = done_q;
-  assign coarse_ctl_done_ref    = done_ref_q;
-  assign coarse_ctl_best_x      = best_q.dx;
-  assign coarse_ctl_best_y      = best_q.dy;
+  assign coarse_ctl_scan_idle       = scan_idle;
+  assign coarse_ctl_launch_idle     = scan_idle && !(|column_valid_q) && !launch_active_q;
+  assign coarse_ctl_done            = done_q;
+  assign coarse_ctl_done_ref        = done_ref_q;
+  assign coarse_ctl_best_x          = result_q.best_x;
+  assign coarse_ctl_best_y          = result_q.best_y;
+  assign coarse_ctl_alternate_valid = result_q.alternate_valid;
+  assign coarse_ctl_alternate_x     = result_q.alternate_x;
+  assign coarse_ctl_alternate_y     = result_q.alternate_y;
 
 endmodule
