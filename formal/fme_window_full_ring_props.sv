@@ -13,7 +13,7 @@ module fme_window_full_ring_props
     input logic                               ring_push_valid,
     input full_write_t                        ring_push,
     input logic        [FULL_BANKS-1:0]       ring_rd_en,
-    input logic        [FULL_BANKS-1:0][12:0] ring_rd_addr
+    input logic        [FULL_BANKS-1:0][FULL_ADDR_W-1:0] ring_rd_addr
 );
 
   logic                            rst_n;

@@ -50,12 +50,12 @@ module fme_window_checker
     input seq_t          [           1:0]                  colmv_entry_seq_q,
     input logic          [ REF_COUNT-1:0]                  full_place,
     input seq_t          [ REF_COUNT-1:0]                  full_place_seq,
-    input logic          [ REF_COUNT-1:0][5:0]             full_base,
+    input logic          [ REF_COUNT-1:0][RING_POS_W-1:0]  full_base,
     input logic          [ REF_COUNT-1:0]                  dec_place,
     input seq_t          [ REF_COUNT-1:0]                  dec_place_seq,
-    input logic          [ REF_COUNT-1:0][5:0]             dec_base,
-    input logic          [ REF_COUNT-1:0][4:0]             full_read_base,
-    input logic          [ REF_COUNT-1:0][1:0]             dec_read_base,
+    input logic          [ REF_COUNT-1:0][RING_POS_W-1:0]  dec_base,
+    input logic          [ REF_COUNT-1:0][FULL_BASE_W-1:0] full_read_base,
+    input logic          [ REF_COUNT-1:0][DEC_BASE_W-1:0]  dec_read_base,
     input logic                                            full_req_ref,
     input logic                                            dec_req_ref,
     input logic                                            full_req_valid_q,
@@ -186,8 +186,8 @@ module fme_window_checker
   end
 
   // ring bases of the queued pictures, as the walkers placed them
-  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][5:0] placed_full_q;
-  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][5:0] placed_dec_q;
+  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][RING_POS_W-1:0] placed_full_q;
+  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][RING_POS_W-1:0] placed_dec_q;
   logic [QUEUE_INDEX_W-1:0] head_entry_last_q;
   logic [REF_COUNT-1:0] head_ref_use_last_q;
   logic full_base_ok;
@@ -217,10 +217,10 @@ module fme_window_checker
 
   // the read pipelines register the head's bases a cycle behind the head
   assign full_base_ok = !head_ref_use_last_q[full_req_ref] ||
-      (6'({full_read_base[full_req_ref], 1'b0}) ==
+      (RING_POS_W'({full_read_base[full_req_ref], 1'b0}) ==
        placed_full_q[head_entry_last_q][full_req_ref]);
   assign dec_base_ok = !head_ref_use_last_q[dec_req_ref] ||
-      (6'(dec_read_base[dec_req_ref]) ==
+      (RING_POS_W'(dec_read_base[dec_req_ref]) ==
        placed_dec_q[head_entry_last_q][dec_req_ref]);
 
   // own count of bursts and beats on each client

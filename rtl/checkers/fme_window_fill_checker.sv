@@ -17,8 +17,8 @@ module fme_window_fill_checker
     input logic         [PIC_DIM_W-1:0]                       head_width,
     input logic         [PIC_DIM_W-1:0]                       head_height,
     input logic         [REF_COUNT-1:0]                       head_ref_use,
-    input logic         [REF_COUNT-1:0][4:0]                  head_full_base,
-    input logic         [REF_COUNT-1:0][1:0]                  head_dec_base,
+    input logic         [REF_COUNT-1:0][FULL_BASE_W-1:0]      head_full_base,
+    input logic         [REF_COUNT-1:0][DEC_BASE_W-1:0]       head_dec_base,
     input logic         [REF_COUNT-1:0][FULL_BANKS-1:0]       full_en,
     input logic         [REF_COUNT-1:0][FULL_BANKS-1:0]       full_we,
     input logic         [REF_COUNT-1:0][FULL_BANKS-1:0][FULL_ADDR_W-1:0] full_addr,
@@ -55,7 +55,7 @@ module fme_window_fill_checker
 
   function automatic region_t full_region(logic use_ref, coord_t cx, coord_t cy,
                                           logic [PIC_DIM_W-1:0] width,
-                                          logic [PIC_DIM_W-1:0] height, logic [4:0] base);
+                                          logic [PIC_DIM_W-1:0] height, logic [FULL_BASE_W-1:0] base);
     region_t region;
     int x_lo;
     int x_hi;
@@ -79,7 +79,7 @@ module fme_window_fill_checker
 
   function automatic region_t dec_region(logic use_ref, coord_t cx, coord_t cy,
                                          logic [PIC_DIM_W-1:0] width,
-                                         logic [PIC_DIM_W-1:0] height, logic [1:0] base);
+                                         logic [PIC_DIM_W-1:0] height, logic [DEC_BASE_W-1:0] base);
     region_t region;
     int u_lo;
     int u_hi;

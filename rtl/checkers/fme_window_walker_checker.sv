@@ -5,7 +5,7 @@ module fme_window_walker_checker
 #(
     parameter int TAG_DEPTH  = 4,
     parameter int RING_USERS = 3,
-    parameter int RING_UNITS = 50,
+    parameter int RING_UNITS = FULL_RING_UNITS,
     parameter int GATE_REACH = 3
 ) (
     input logic                                  clk,
@@ -13,17 +13,17 @@ module fme_window_walker_checker
     input logic                                  decimated,
     input logic      [         RING_USERS-1:0]   user_active,
     input seq_t      [         RING_USERS-1:0]   user_seq,
-    input logic      [         RING_USERS-1:0][5:0] user_base,
-    input logic      [         RING_USERS-1:0][5:0] user_units,
+    input logic      [         RING_USERS-1:0][RING_POS_W-1:0] user_base,
+    input logic      [         RING_USERS-1:0][RING_POS_W-1:0] user_units,
     input logic      [         RING_USERS-1:0][CTU_COUNT_W-1:0] user_row_start,
     input logic      [         RING_USERS-1:0][CTU_COORD_W-1:0] user_cols,
     input logic                                  walk_raise,
     input logic                                  walk_first_step,
-    input logic      [                    5:0]   walk_pos,
+    input logic      [         RING_POS_W-1:0]   walk_pos,
     input logic      [        CTU_COORD_W-1:0]   walk_col,
     input logic      [        CTU_COUNT_W-1:0]   head_idx,
     input logic                                  walk_place,
-    input logic      [                    5:0]   walk_base,
+    input logic      [         RING_POS_W-1:0]   walk_base,
     input logic                                  walk_req_valid,
     input logic      [                    2:0]   walk_burst_words,
     input logic      [        CTU_COORD_W-1:0]   walk_burst_col,
@@ -84,8 +84,27 @@ module fme_window_walker_checker
   else $error("window walker: picture placed at ring unit %0d", walk_base);
 
   // Every burst of step 0 writes a unit that no active user still needs. The unit lies in a
-  // user's rows when its distance from the user's base is below the user's height, and
-  // the user then needs it until the head has passed the column's reach in its last row.
+  // user's rows when its distance from the user's base is below the user's height. CTU row
+  // t searches rows from its top less the vertical range and the refinement's reach (tile
+  // rows from t - 1 on the decimated ring), so the user needs the unit until the head has
+  // passed the column's reach in the last row that reaches it. A user as tall as the ring
+  // has wrapped, and its units are needed up to its last row.
+  localparam int FULL_NEED_REACH = RANGE_Y_MAX + REFINE_RADIUS;
+  localparam int DEC_NEED_REACH = RANGE_Y_MAX / DEC_FACTOR;
+
+  function automatic int need_row(logic dec, int distance, int last_row, int units);
+    int row;
+    if (dec) begin
+      row = (DEC_TILE * distance + DEC_TILE - 1 + DEC_NEED_REACH) / DEC_TILE;
+    end else begin
+      row = (4 * distance + 3 + FULL_NEED_REACH) / CTU_SIZE;
+    end
+    if (units >= RING_UNITS || row > last_row) begin
+      row = last_row;
+    end
+    return row;
+  endfunction
+
   logic step0_safe;
 
   always_comb begin
@@ -93,14 +112,19 @@ module fme_window_walker_checker
     for (int user = 0; user < RING_USERS; user++) begin
       int distance;
       int reach;
+      int last_row;
+      int need;
       distance = (int'(walk_pos) - int'(user_base[user]) + RING_UNITS) % RING_UNITS;
       reach = int'(walk_col) + GATE_REACH;
       if (reach > int'(user_cols[user]) - 1) begin
         reach = int'(user_cols[user]) - 1;
       end
+      last_row = (user_cols[user] == '0) ? 0 : int'(user_row_start[user]) / int'(user_cols[user]);
+      need = need_row(decimated, distance, last_row, int'(user_units[user]));
       if (user_active[user] && distance < int'(user_units[user]) &&
           int'(walk_col) < int'(user_cols[user]) &&
-          !(head_seq == user_seq[user] && int'(head_idx) > int'(user_row_start[user]) + reach)) begin
+          !(head_seq == user_seq[user] &&
+            int'(head_idx) > need * int'(user_cols[user]) + reach)) begin
         step0_safe = 1'b0;
       end
     end

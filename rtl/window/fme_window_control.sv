@@ -224,12 +224,12 @@ module fme_window_control
   fill_pos_t [REF_COUNT-1:0] dec_landed;
   logic [REF_COUNT-1:0] full_place;
   seq_t [REF_COUNT-1:0] full_place_seq;
-  logic [REF_COUNT-1:0][5:0] full_base;
+  logic [REF_COUNT-1:0][RING_POS_W-1:0] full_base;
   logic [REF_COUNT-1:0] dec_place;
   seq_t [REF_COUNT-1:0] dec_place_seq;
-  logic [REF_COUNT-1:0][5:0] dec_base;
-  logic [REF_COUNT-1:0][4:0] head_full_base;
-  logic [REF_COUNT-1:0][1:0] head_dec_base;
+  logic [REF_COUNT-1:0][RING_POS_W-1:0] dec_base;
+  logic [REF_COUNT-1:0][FULL_BASE_W-1:0] head_full_base;
+  logic [REF_COUNT-1:0][DEC_BASE_W-1:0] head_dec_base;
 
   for (genvar ref_index = 0; ref_index < REF_COUNT; ref_index++) begin : g_walk
     fme_window_walker #(
@@ -294,8 +294,8 @@ module fme_window_control
   // ring bases of the queued pictures
   // A walker places its picture long before the head's first ready bit for that ring, so
   // the read pipelines can register the head's bases one cycle behind the head.
-  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][4:0] queue_full_base_q;
-  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][1:0] queue_dec_base_q;
+  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][FULL_BASE_W-1:0] queue_full_base_q;
+  logic [QUEUE_DEPTH-1:0][REF_COUNT-1:0][DEC_BASE_W-1:0] queue_dec_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,11 +305,11 @@ module fme_window_control
       for (int ref_index = 0; ref_index < REF_COUNT; ref_index++) begin
         if (full_place[ref_index]) begin
           queue_full_base_q[full_place_seq[ref_index][QUEUE_INDEX_W-1:0]][ref_index] <=
-              full_base[ref_index][5:1];
+              full_base[ref_index][FULL_BASE_W:1];
         end
         if (dec_place[ref_index]) begin
           queue_dec_base_q[dec_place_seq[ref_index][QUEUE_INDEX_W-1:0]][ref_index] <=
-              dec_base[ref_index][1:0];
+              dec_base[ref_index][DEC_BASE_W-1:0];
         end
       end
     end

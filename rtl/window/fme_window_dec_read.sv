@@ -6,7 +6,7 @@ module fme_window_dec_read
     input  logic                                            rst_n,
     input  logic            [ PIC_DIM_W-1:0]                pic_width,
     input  logic            [ PIC_DIM_W-1:0]                pic_height,
-    input  logic            [ REF_COUNT-1:0][1:0]           pic_base,
+    input  logic            [ REF_COUNT-1:0][DEC_BASE_W-1:0] pic_base,
     input  logic                                            me_win_dec_req_valid,
     input  win_dec_req_t                                    me_win_dec_req,
     output logic            [ REF_COUNT-1:0][DEC_BANKS-1:0] read_en,
@@ -25,13 +25,13 @@ module fme_window_dec_read
   localparam int TILE_ROW_W = D_W - 5;
   localparam int TABLE_ROWS = 2 ** TILE_ROW_W + DEC_TILE_SLOTS;
 
-  typedef logic [TABLE_ROWS-1:0][1:0] slot_table_t;
+  typedef logic [TABLE_ROWS-1:0][DEC_BASE_W-1:0] slot_table_t;
 
-  // tile row modulo the three ring slots
+  // tile row modulo the ring slots
   function automatic slot_table_t build_slot_table();
     slot_table_t table_value;
     for (int i = 0; i < TABLE_ROWS; i++) begin
-      table_value[i] = 2'(i % DEC_TILE_SLOTS);
+      table_value[i] = DEC_BASE_W'(i % DEC_TILE_SLOTS);
     end
     return table_value;
   endfunction
@@ -41,7 +41,7 @@ module fme_window_dec_read
   // picture edges, a cycle behind the head, which is loaded well before its first read
   logic signed [D_W-1:0] last_col_q;
   logic signed [D_W-1:0] last_row_q;
-  logic [REF_COUNT-1:0][1:0] base_q;
+  logic [REF_COUNT-1:0][DEC_BASE_W-1:0] base_q;
   logic [REF_COUNT-1:0][5:0] last_ring_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

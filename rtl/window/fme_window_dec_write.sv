@@ -27,9 +27,9 @@ module fme_window_dec_write
   localparam int StallWidth = $clog2(DEC_DRAIN_WAIT);
 
   typedef struct packed {
-    logic [1:0] pos;
-    coord_t     col;
-    logic       item_end;
+    logic [DEC_BASE_W-1:0] pos;
+    coord_t                col;
+    logic                  item_end;
   } tile_info_t;
 
   word_t [DEC_BUFFER_TILES-1:0][TILE_BEATS-1:0] tile_q;
@@ -56,7 +56,7 @@ module fme_window_dec_write
       tile_q[tile_write_q][ring_beat_index] <= ring_beat;
       if (ring_beat_index == '0) begin
         tile_info_q[tile_write_q] <= '{
-            pos: ring_burst.pos[1:0],
+            pos: ring_burst.pos[DEC_BASE_W-1:0],
             col: ring_burst.col,
             item_end: ring_burst.item_end
         };

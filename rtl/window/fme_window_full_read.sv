@@ -8,7 +8,7 @@ module fme_window_full_read
     input  logic                                            rst_n,
     input  logic          [ PIC_DIM_W-1:0]                  pic_width,
     input  logic          [ PIC_DIM_W-1:0]                  pic_height,
-    input  logic          [ REF_COUNT-1:0][4:0]             pic_base,
+    input  logic          [ REF_COUNT-1:0][FULL_BASE_W-1:0] pic_base,
     input  logic                                            me_win_full_req_valid,
     input  win_full_req_t                                   me_win_full_req,
     output logic          [ REF_COUNT-1:0][ FULL_BANKS-1:0] read_en,
@@ -27,7 +27,6 @@ module fme_window_full_read
   // 8-row groups of a picture row, and of a ring base added to it
   localparam int GROUP_W = PIC_DIM_W - 3;
   localparam int RING_GROUPS = FULL_RING_ROWS / 8;
-  localparam int BASE_W = 5;
   localparam int TABLE_ROWS = 2 ** (GROUP_W + 1);
 
   typedef logic [TABLE_ROWS-1:0][FULL_ADDR_W-1:0] row_table_t;
@@ -58,7 +57,7 @@ module fme_window_full_read
   // picture edges, a cycle behind the head, which is loaded well before its first read
   logic signed [X_W-1:0] last_col_q;
   logic signed [X_W-1:0] last_row_q;
-  logic [REF_COUNT-1:0][BASE_W-1:0] base_q;
+  logic [REF_COUNT-1:0][FULL_BASE_W-1:0] base_q;
   logic [REF_COUNT-1:0][FULL_ADDR_W-1:0] first_row_base_q;
   logic [REF_COUNT-1:0][FULL_ADDR_W-1:0] last_row_base_q;
   logic [1:0] last_row_low_q;

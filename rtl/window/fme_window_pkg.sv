@@ -8,9 +8,10 @@ package fme_window_pkg;
   localparam int QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
 
   // full-resolution ring
-  localparam int FULL_RING_ROWS = 200;
+  localparam int FULL_RING_ROWS = 272;
   localparam int FULL_RING_UNITS = FULL_RING_ROWS / 4;
-  localparam int FULL_ROW_W = 8;
+  localparam int FULL_ROW_W = $clog2(FULL_RING_ROWS);
+  localparam int FULL_BASE_W = $clog2(FULL_RING_ROWS / 8);
   localparam int FULL_BANKS = 8;
   localparam int FULL_BANK_W = 3;
   localparam int FULL_READ_WORDS = 6;
@@ -35,12 +36,13 @@ package fme_window_pkg;
   localparam int DEC_ADDR_W = $clog2((2 ** PIC_DIM_W) / WORD_SAMPLES);
 
   // decimated ring, words of four columns by four rows
-  localparam int DEC_RING_ROWS = 48;
+  localparam int DEC_RING_ROWS = 64;
   localparam int DEC_GROUP_ROWS = 4;
   localparam int DEC_BANKS = DEC_RING_ROWS / DEC_GROUP_ROWS;
-  localparam int DEC_BANK_W = 4;
+  localparam int DEC_BANK_W = $clog2(DEC_BANKS);
   localparam int DEC_READ_GROUPS = 7;
-  localparam int DEC_TILE_SLOTS = 3;
+  localparam int DEC_TILE_SLOTS = DEC_RING_ROWS / DEC_TILE;
+  localparam int DEC_BASE_W = $clog2(DEC_TILE_SLOTS);
   localparam int DEC_BUFFER_TILES = 2;
 
   // The decimated reader is held for one cycle once a tile has written nothing for this many
@@ -58,6 +60,9 @@ package fme_window_pkg;
 
   // request entries of each read client's arbiter
   localparam int ARB_ENTRIES = 2;
+
+  // ring positions of a walker, in units of either ring
+  localparam int RING_POS_W = $clog2(FULL_RING_UNITS);
 
   // fill order reach, in CTU columns either side
   localparam int FULL_GATE_REACH = 3;
@@ -77,14 +82,14 @@ package fme_window_pkg;
 
   // what the landing side needs to place the beats of one burst
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic              ref_sel;
-    logic              colmv;
-    logic              entry;
-    logic [5:0]        pos;
-    coord_t            col;
-    logic [2:0]        words;
-    logic              item_end;
+    logic [SLOT_W-1:0]     slot;
+    logic                  ref_sel;
+    logic                  colmv;
+    logic                  entry;
+    logic [RING_POS_W-1:0] pos;
+    coord_t                col;
+    logic [2:0]            words;
+    logic                  item_end;
   } fill_burst_t;
 
   // fields of a picture slot that the window reads

@@ -28,7 +28,7 @@ module fme_window_walker
     output fill_pos_t                                 walk_landed,
     output logic                                      walk_place,
     output seq_t                                      walk_place_seq,
-    output logic        [            5:0]             walk_base
+    output logic        [ RING_POS_W-1:0]             walk_base
 );
 
   // unit: four rows of a luma tile, or one decimated tile row
@@ -37,6 +37,12 @@ module fme_window_walker
   localparam int RING_UNITS = DECIMATED ? DEC_TILE_SLOTS : FULL_RING_UNITS;
   localparam int GATE_REACH = DECIMATED ? DEC_GATE_REACH : FULL_GATE_REACH;
   localparam int COL_SHIFT = DECIMATED ? 9 : 13;
+
+  // rows of one unit, and the rows below a CTU row's top that its search can read
+  localparam int UNIT_ROWS = DECIMATED ? DEC_TILE : 4;
+  localparam int NEED_REACH = DECIMATED ? RANGE_Y_MAX / DEC_FACTOR : RANGE_Y_MAX + REFINE_RADIUS;
+  localparam int NEED_CTU_ROWS = DECIMATED ? CTU_SIZE / DEC_FACTOR : CTU_SIZE;
+  localparam int NEED_ROW_MAX = (UNIT_FIRST_END * UNIT_ROWS - 1 + NEED_REACH) / NEED_CTU_ROWS;
   localparam int UNIT_W = 10;
   localparam int TAG_DEPTH = 4;
   localparam int RING_USERS = 3;
@@ -45,6 +51,7 @@ module fme_window_walker
     WALK_IDLE,
     WALK_LOAD,
     WALK_START,
+    WALK_NEED,
     WALK_ITEM,
     WALK_GATE,
     WALK_BURST,
@@ -84,7 +91,7 @@ module fme_window_walker
   logic walk_last_col_q;
   logic [UNIT_W-1:0] walk_step_first_q;
   logic [UNIT_W-1:0] walk_step_end_q;
-  logic [5:0] walk_step_pos_q;
+  logic [RING_POS_W-1:0] walk_step_pos_q;
   axi_addr_t walk_step_addr_q;
   axi_addr_t walk_step_inc_q;
   logic [CTU_COUNT_W-1:0] walk_step_index_q;
@@ -97,7 +104,7 @@ module fme_window_walker
   // burst
   logic [UNIT_W-1:0] walk_unit_q;
   logic [UNIT_W-1:0] walk_unit_end_q;
-  logic [5:0] walk_pos_q;
+  logic [RING_POS_W-1:0] walk_pos_q;
   axi_addr_t walk_burst_addr_q;
   logic [CTU_COUNT_W-1:0] walk_row_index_q;
   logic walk_req_valid_q;
@@ -105,19 +112,25 @@ module fme_window_walker
   fill_burst_t walk_burst_q;
 
   // ring placement
-  logic [5:0] walk_free_q;
-  logic [5:0] walk_base_q;
-  logic [5:0] walk_first_units;
+  logic [RING_POS_W-1:0] walk_free_q;
+  logic [RING_POS_W-1:0] walk_base_q;
+  logic [RING_POS_W-1:0] walk_first_units;
   logic [UNIT_W:0] walk_free_sum;
 
   // earlier pictures that used this ring, newest first
   logic [RING_USERS-1:0] user_active_q;
   seq_t [RING_USERS-1:0] user_seq_q;
-  logic [RING_USERS-1:0][5:0] user_base_q;
-  logic [RING_USERS-1:0][5:0] user_units_q;
+  logic [RING_USERS-1:0][RING_POS_W-1:0] user_base_q;
+  logic [RING_USERS-1:0][RING_POS_W-1:0] user_units_q;
   logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_row_start_q;
   coord_t [RING_USERS-1:0] user_cols_q;
+
+  // what step 0 of the walker's picture overwrites of each user
   logic [RING_USERS-1:0] user_mark_q;
+  logic [RING_USERS-1:0] user_need_last_q;
+  logic [RING_USERS-1:0][1:0] user_need_row_q;
+  logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_need_start_q;
+  logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_need_rows_start;
   logic [RING_USERS-1:0] user_leaving;
   logic walk_push;
 
@@ -147,8 +160,8 @@ module fme_window_walker
   logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_reach_col;
   axi_addr_t walk_item_addr;
   logic [ROW_WORDS_W-1:0] walk_words_left;
-  logic [6:0] walk_step_pos_sum;
-  logic [5:0] walk_step_pos_next;
+  logic [RING_POS_W:0] walk_step_pos_sum;
+  logic [RING_POS_W-1:0] walk_step_pos_next;
 
   assign walk_cfg = slot_cfg[walk_slot_q];
   assign walk_has_pic = (walk_seq_q != tail_seq);
@@ -202,19 +215,55 @@ module fme_window_walker
 
   assign walk_free_sum = (UNIT_W + 1)'(walk_base_q) + (UNIT_W + 1)'(walk_unit_limit_q);
   assign walk_first_units = (walk_unit_limit_q < UNIT_W'(UNIT_FIRST_END)) ?
-      6'(walk_unit_limit_q) : 6'(UNIT_FIRST_END);
+      RING_POS_W'(walk_unit_limit_q) : RING_POS_W'(UNIT_FIRST_END);
 
   // ring units from a to b, modulo the ring
-  function automatic logic [5:0] ring_distance(logic [5:0] a, logic [5:0] b);
-    return (b >= a) ? b - a : b + 6'(RING_UNITS) - a;
+  function automatic logic [RING_POS_W-1:0] ring_distance(logic [RING_POS_W-1:0] a,
+                                                          logic [RING_POS_W-1:0] b);
+    return (b >= a) ? b - a : b + RING_POS_W'(RING_UNITS) - a;
   endfunction
 
   // a user whose rows step 0 of the new picture overwrites
-  function automatic logic ring_overlap(logic [5:0] user_base, logic [5:0] user_units,
-                                        logic [5:0] base, logic [5:0] units);
+  function automatic logic ring_overlap(
+      logic [RING_POS_W-1:0] user_base, logic [RING_POS_W-1:0] user_units,
+      logic [RING_POS_W-1:0] base, logic [RING_POS_W-1:0] units);
     return (ring_distance(user_base, base) < user_units) ||
         (ring_distance(base, user_base) < units);
   endfunction
+
+  // Step 0 starts inside the user's rows only when newer pictures or the user itself have
+  // wrapped the ring, and the user is then waited on to its last row.
+  function automatic logic need_last(
+      logic [RING_POS_W-1:0] user_base, logic [RING_POS_W-1:0] user_units,
+      logic [RING_POS_W-1:0] base);
+    return ring_distance(user_base, base) < user_units;
+  endfunction
+
+  // Otherwise step 0 overwrites the user's first rows, and the last CTU row that reads
+  // them is found from the rows the search reaches below a CTU row's top.
+  function automatic logic [1:0] need_row(logic [RING_POS_W-1:0] user_base,
+                                          logic [RING_POS_W-1:0] base,
+                                          logic [RING_POS_W-1:0] units);
+    logic [RING_POS_W-1:0] covered;
+    logic [RING_POS_W+5:0] rows;
+    covered = units - ring_distance(base, user_base);
+    rows = (RING_POS_W + 6)'(covered) * (RING_POS_W + 6)'(UNIT_ROWS) +
+        (RING_POS_W + 6)'(NEED_REACH - 1);
+    return 2'(rows / (RING_POS_W + 6)'(NEED_CTU_ROWS));
+  endfunction
+
+  if (NEED_ROW_MAX > 3) begin : g_need_check
+    $error("step 0 reaches CTU row %0d of a user, beyond the two-bit row", NEED_ROW_MAX);
+  end
+
+  // first CTU of the row that needs the overwritten rows last, at most the user's last row
+  always_comb begin
+    for (int user = 0; user < RING_USERS; user++) begin
+      user_need_rows_start[user] =
+          (user_need_row_q[user][0] ? CTU_COUNT_W'(user_cols_q[user]) : '0) +
+          (user_need_row_q[user][1] ? CTU_COUNT_W'(user_cols_q[user]) << 1 : '0);
+    end
+  end
 
   // Burst addresses take two cycles. The first burst of an item is computed while
   // the item waits at its gate, and each later one is a single step from the one before,
@@ -227,10 +276,11 @@ module fme_window_walker
   end
 
   // ring position of the next step, both advances below one ring
-  assign walk_step_pos_sum = 7'(walk_step_pos_q) +
-      (walk_first_step_q ? 7'(UNIT_FIRST_END % RING_UNITS) : 7'(UNIT_STEP % RING_UNITS));
-  assign walk_step_pos_next = (walk_step_pos_sum >= 7'(RING_UNITS)) ?
-      6'(walk_step_pos_sum - 7'(RING_UNITS)) : walk_step_pos_sum[5:0];
+  assign walk_step_pos_sum = (RING_POS_W + 1)'(walk_step_pos_q) + (walk_first_step_q ?
+      (RING_POS_W + 1)'(UNIT_FIRST_END % RING_UNITS) : (RING_POS_W + 1)'(UNIT_STEP % RING_UNITS));
+  assign walk_step_pos_next = (walk_step_pos_sum >= (RING_POS_W + 1)'(RING_UNITS)) ?
+      RING_POS_W'(walk_step_pos_sum - (RING_POS_W + 1)'(RING_UNITS)) :
+      walk_step_pos_sum[RING_POS_W-1:0];
 
   assign walk_words_left = walk_row_words_q - ROW_WORDS_W'({walk_col_q, 2'b00});
 
@@ -278,6 +328,9 @@ module fme_window_walker
       walk_free_q <= '0;
       walk_base_q <= '0;
       user_mark_q <= '0;
+      user_need_last_q <= '0;
+      user_need_row_q <= '0;
+      user_need_start_q <= '0;
       done_pos_q <= '0;
     end else begin
       // Each move below to walk_seq_next also sets the flag of the new picture. Only the
@@ -335,11 +388,22 @@ module fme_window_walker
         // the step address counter loads from its own register, not from the slot table
         WALK_START: begin
           walk_step_addr_q <= walk_pic_addr_q;
-          walk_free_q <= 6'(walk_free_sum % (UNIT_W + 1)'(RING_UNITS));
+          walk_free_q <= RING_POS_W'(walk_free_sum % (UNIT_W + 1)'(RING_UNITS));
           for (int user = 0; user < RING_USERS; user++) begin
             user_mark_q[user] <= ring_overlap(
                 user_base_q[user], user_units_q[user], walk_base_q, walk_first_units
             );
+            user_need_last_q[user] <= need_last(user_base_q[user], user_units_q[user], walk_base_q);
+            user_need_row_q[user] <= need_row(user_base_q[user], walk_base_q, walk_first_units);
+          end
+          walk_state_q <= WALK_NEED;
+        end
+
+        WALK_NEED: begin
+          for (int user = 0; user < RING_USERS; user++) begin
+            user_need_start_q[user] <= (user_need_last_q[user] ||
+                                        (user_need_rows_start[user] > user_row_start_q[user])) ?
+                user_row_start_q[user] : user_need_rows_start[user];
           end
           walk_state_q <= WALK_ITEM;
         end
@@ -357,7 +421,7 @@ module fme_window_walker
               walk_gate_free_q[user] <= !user_mark_q[user] || !user_active_q[user] ||
                   (walk_col_q >= user_cols_q[user]);
               walk_gate_seq_q[user] <= user_seq_q[user];
-              walk_gate_thresh_q[user] <= user_row_start_q[user] + user_reach_col[user];
+              walk_gate_thresh_q[user] <= user_need_start_q[user] + user_reach_col[user];
             end
           end else begin
             walk_gate_free_q <= '1;
@@ -405,7 +469,7 @@ module fme_window_walker
           end else if (walk_req_valid_q && walk_req_taken) begin
             walk_req_valid_q <= 1'b0;
             walk_unit_q <= walk_unit_q + 1'b1;
-            walk_pos_q <= (walk_pos_q == 6'(RING_UNITS - 1)) ? '0 : walk_pos_q + 1'b1;
+            walk_pos_q <= (walk_pos_q == RING_POS_W'(RING_UNITS - 1)) ? '0 : walk_pos_q + 1'b1;
             walk_row_index_q <= walk_row_index_q + CTU_COUNT_W'(walk_cols_q);
             if (DECIMATED || (walk_unit_q[3:0] == 4'hf)) begin
               walk_burst_addr_q <= walk_burst_addr_q + walk_wrap_stride_q;
@@ -497,8 +561,8 @@ module fme_window_walker
         user_active_q[0] <= !walk_behind && !walk_leaving;
         user_seq_q[0] <= walk_seq_q;
         user_base_q[0] <= walk_base_q;
-        user_units_q[0] <= (walk_unit_limit_q > UNIT_W'(RING_UNITS)) ? 6'(RING_UNITS) :
-            6'(walk_unit_limit_q);
+        user_units_q[0] <= (walk_unit_limit_q > UNIT_W'(RING_UNITS)) ? RING_POS_W'(RING_UNITS) :
+            RING_POS_W'(walk_unit_limit_q);
         user_row_start_q[0] <= walk_count_q - CTU_COUNT_W'(walk_cols_q);
         user_cols_q[0] <= walk_cols_q;
       end

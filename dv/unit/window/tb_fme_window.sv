@@ -993,13 +993,13 @@ module tb_fme_window #(
       // full-resolution ring. Some search one reference only, and the other reference's
       // walkers skip them.
       fill_plane(0, 64, 128);
-      fill_plane(1, 128, 264);
+      fill_plane(1, 128, 328);
       fill_plane(2, 192, 192);
       fill_plane(3, 320, 128);
       fill_plane(4, 448, 64);
       fill_plane(5, 640, 64);
       fill_plane(6, 256, 192);
-      fill_plane(7, 128, 264);
+      fill_plane(7, 128, 328);
       fill_plane(8, 64, 128);
       fill_field(0, 40);
       add_picture(64, 64, 2'b11, 1'b0, 0, 8, 0);
@@ -1015,7 +1015,7 @@ module tb_fme_window #(
       add_picture(256, 192, 2'b11, 1'b0, 6, 6, 0);
       add_picture(64, 64, 2'b11, 1'b0, 8, 0, 0);
       add_picture(128, 64, 2'b11, 1'b1, 1, 7, 0);
-      add_picture(128, 264, 2'b11, 1'b0, 1, 7, 0);
+      add_picture(128, 328, 2'b11, 1'b0, 1, 7, 0);
       add_picture(64, 64, 2'b11, 1'b0, 0, 8, 0);
       add_picture(320, 64, 2'b11, 1'b1, 3, 3, 0);
       add_picture(192, 136, 2'b11, 1'b0, 2, 2, 0);
