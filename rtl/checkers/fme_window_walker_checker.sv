@@ -18,9 +18,10 @@ module fme_window_walker_checker
     input logic      [         RING_USERS-1:0][CTU_COUNT_W-1:0] user_row_start,
     input logic      [         RING_USERS-1:0][CTU_COORD_W-1:0] user_cols,
     input logic                                  walk_raise,
-    input logic                                  walk_first_step,
     input logic      [         RING_POS_W-1:0]   walk_pos,
+    input logic      [                    9:0]   walk_unit,
     input logic      [        CTU_COORD_W-1:0]   walk_col,
+    input logic      [        CTU_COORD_W-1:0]   walk_cols,
     input logic      [        CTU_COUNT_W-1:0]   head_idx,
     input logic                                  walk_place,
     input logic      [         RING_POS_W-1:0]   walk_base,
@@ -83,10 +84,11 @@ module fme_window_walker_checker
   assert property (walk_place |-> int'(walk_base) < RING_UNITS && (decimated || !walk_base[0]))
   else $error("window walker: picture placed at ring unit %0d", walk_base);
 
-  // Every burst of step 0 writes a unit that no active user still needs. The unit lies in a
-  // user's rows when its distance from the user's base is below the user's height. CTU row
-  // t searches rows from its top less the vertical range and the refinement's reach (tile
-  // rows from t - 1 on the decimated ring), so the user needs the unit until the head has
+  // Every burst writes a unit that no active user and not the walker's own picture still
+  // needs. The unit lies in a user's rows when its distance from the user's base is below
+  // the user's height, and it holds the own picture's unit one ring before. CTU row t
+  // searches rows from its top less the vertical range and the refinement's reach (tile
+  // rows from t - 1 on the decimated ring), so a picture needs the unit until the head has
   // passed the column's reach in the last row that reaches it. A user as tall as the ring
   // has wrapped, and its units are needed up to its last row.
   localparam int FULL_NEED_REACH = RANGE_Y_MAX + REFINE_RADIUS;
@@ -105,10 +107,12 @@ module fme_window_walker_checker
     return row;
   endfunction
 
-  logic step0_safe;
+  logic step_safe;
 
   always_comb begin
-    step0_safe = 1'b1;
+    int own_reach;
+    int own_need;
+    step_safe = 1'b1;
     for (int user = 0; user < RING_USERS; user++) begin
       int distance;
       int reach;
@@ -125,15 +129,24 @@ module fme_window_walker_checker
           int'(walk_col) < int'(user_cols[user]) &&
           !(head_seq == user_seq[user] &&
             int'(head_idx) > need * int'(user_cols[user]) + reach)) begin
-        step0_safe = 1'b0;
+        step_safe = 1'b0;
       end
+    end
+    own_reach = int'(walk_col) + GATE_REACH;
+    if (own_reach > int'(walk_cols) - 1) begin
+      own_reach = int'(walk_cols) - 1;
+    end
+    own_need = need_row(decimated, int'(walk_unit) - RING_UNITS, 1 << 20, 0);
+    if (int'(walk_unit) >= RING_UNITS &&
+        !(head_seq == walk_seq && int'(head_idx) > own_need * int'(walk_cols) + own_reach)) begin
+      step_safe = 1'b0;
     end
   end
 
-  walker_step0_unit_free_a :
-  assert property (walk_raise && walk_first_step |-> step0_safe)
-  else $error("window walker: step 0 burst at ring unit %0d, column %0d, still needed", walk_pos,
-              walk_col);
+  walker_step_unit_free_a :
+  assert property (walk_raise |-> step_safe)
+  else $error("window walker: burst of unit %0d at ring unit %0d, column %0d, still needed",
+              walk_unit, walk_pos, walk_col);
 
   // luma words of the burst's column that lie inside the picture, at most one CTU wide
   int column_words;
@@ -212,9 +225,10 @@ bind fme_window_walker fme_window_walker_checker #(
     .user_row_start  (user_row_start_q),
     .user_cols       (user_cols_q),
     .walk_raise      (walk_raise),
-    .walk_first_step (walk_first_step_q),
     .walk_pos        (walk_pos_q),
+    .walk_unit       (walk_unit_q),
     .walk_col        (walk_col_q),
+    .walk_cols       (walk_cols_q),
     .head_idx        (head_idx),
     .walk_place      (walk_place),
     .walk_base       (walk_base_q),

@@ -42,15 +42,24 @@ module fme_window_walker
   localparam int UNIT_ROWS = DECIMATED ? DEC_TILE : 4;
   localparam int NEED_REACH = DECIMATED ? RANGE_Y_MAX / DEC_FACTOR : RANGE_Y_MAX + REFINE_RADIUS;
   localparam int NEED_CTU_ROWS = DECIMATED ? CTU_SIZE / DEC_FACTOR : CTU_SIZE;
-  localparam int NEED_ROW_MAX = (UNIT_FIRST_END * UNIT_ROWS - 1 + NEED_REACH) / NEED_CTU_ROWS;
+  localparam int NEED_ROW_MAX = (RING_UNITS * UNIT_ROWS - 1 + NEED_REACH) / NEED_CTU_ROWS;
+
+  // A step writes over its own picture's rows one ring before, which are last read this many
+  // CTU rows before the step's own row.
+  localparam int OWN_LAG =
+      (UNIT_ROWS * (RING_UNITS - UNIT_FIRST_END) + 1 - NEED_REACH + NEED_CTU_ROWS - 1) /
+      NEED_CTU_ROWS;
   localparam int UNIT_W = 10;
   localparam int TAG_DEPTH = 4;
   localparam int RING_USERS = 3;
+  localparam int GATE_ENTRIES = RING_USERS + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WALK_IDLE,
     WALK_LOAD,
     WALK_START,
+    WALK_MARK,
+    WALK_ROW,
     WALK_NEED,
     WALK_ITEM,
     WALK_GATE,
@@ -96,9 +105,11 @@ module fme_window_walker
   axi_addr_t walk_step_inc_q;
   logic [CTU_COUNT_W-1:0] walk_step_index_q;
   logic [CTU_COUNT_W-1:0] walk_gate_base_q;
-  logic [RING_USERS-1:0][CTU_COUNT_W-1:0] walk_gate_thresh_q;
-  seq_t [RING_USERS-1:0] walk_gate_seq_q;
-  logic [RING_USERS-1:0] walk_gate_free_q;
+  logic walk_own_wait_q;
+  logic walk_own_need_q;
+  logic [GATE_ENTRIES-1:0][CTU_COUNT_W-1:0] walk_gate_thresh_q;
+  seq_t [GATE_ENTRIES-1:0] walk_gate_seq_q;
+  logic [GATE_ENTRIES-1:0] walk_gate_free_q;
   logic [2:0] walk_words_q;
 
   // burst
@@ -114,7 +125,8 @@ module fme_window_walker
   // ring placement
   logic [RING_POS_W-1:0] walk_free_q;
   logic [RING_POS_W-1:0] walk_base_q;
-  logic [RING_POS_W-1:0] walk_first_units;
+  logic [UNIT_W-1:0] walk_step_stop;
+  logic [RING_POS_W-1:0] walk_step_units;
   logic [UNIT_W:0] walk_free_sum;
 
   // earlier pictures that used this ring, newest first
@@ -125,10 +137,11 @@ module fme_window_walker
   logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_row_start_q;
   coord_t [RING_USERS-1:0] user_cols_q;
 
-  // what step 0 of the walker's picture overwrites of each user
+  // what the walker's step overwrites of each user
   logic [RING_USERS-1:0] user_mark_q;
   logic [RING_USERS-1:0] user_need_last_q;
-  logic [RING_USERS-1:0][1:0] user_need_row_q;
+  logic [RING_USERS-1:0][RING_POS_W-1:0] user_need_top_q;
+  logic [RING_USERS-1:0][2:0] user_need_row_q;
   logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_need_start_q;
   logic [RING_USERS-1:0][CTU_COUNT_W-1:0] user_need_rows_start;
   logic [RING_USERS-1:0] user_leaving;
@@ -181,16 +194,16 @@ module fme_window_walker
       walk_dep_state.ended || (walk_dep_state.ctus_acked > walk_tile_index);
 
   // fill gate
-  // Step 0 waits on every marked ring user, later steps on the walker's own picture in
-  // entry 0. A user has been left once its active flag clears, and the walker's picture
-  // once it is behind, so no sequence numbers are ordered here.
+  // Every step waits on the marked ring users and, from step OWN_LAG on and once it reaches
+  // its own rows one ring before, on the walker's own picture in the last entry. A user has been left once its active flag clears, and
+  // the walker's picture once it is behind, so no sequence numbers are ordered here.
   always_comb begin
     walk_gate_open = 1'b1;
-    for (int user = 0; user < RING_USERS; user++) begin
+    for (int entry = 0; entry < GATE_ENTRIES; entry++) begin
       logic left;
-      left = walk_first_step_q ? !user_active_q[user] : walk_behind;
-      if (!walk_gate_free_q[user] && !left && !((head_seq == walk_gate_seq_q[user]) &&
-                                                (head_idx > walk_gate_thresh_q[user]))) begin
+      left = (entry == RING_USERS) ? walk_behind : !user_active_q[entry];
+      if (!walk_gate_free_q[entry] && !left && !((head_seq == walk_gate_seq_q[entry]) &&
+                                                 (head_idx > walk_gate_thresh_q[entry]))) begin
         walk_gate_open = 1'b0;
       end
     end
@@ -214,8 +227,11 @@ module fme_window_walker
   end
 
   assign walk_free_sum = (UNIT_W + 1)'(walk_base_q) + (UNIT_W + 1)'(walk_unit_limit_q);
-  assign walk_first_units = (walk_unit_limit_q < UNIT_W'(UNIT_FIRST_END)) ?
-      RING_POS_W'(walk_unit_limit_q) : RING_POS_W'(UNIT_FIRST_END);
+  // units the step fills within the picture
+  assign walk_step_stop = (walk_step_end_q < walk_unit_limit_q) ? walk_step_end_q :
+      walk_unit_limit_q;
+  assign walk_step_units = (walk_step_first_q < walk_step_stop) ?
+      RING_POS_W'(walk_step_stop - walk_step_first_q) : '0;
 
   // ring units from a to b, modulo the ring
   function automatic logic [RING_POS_W-1:0] ring_distance(logic [RING_POS_W-1:0] a,
@@ -223,7 +239,7 @@ module fme_window_walker
     return (b >= a) ? b - a : b + RING_POS_W'(RING_UNITS) - a;
   endfunction
 
-  // a user whose rows step 0 of the new picture overwrites
+  // a user whose rows the step overwrites
   function automatic logic ring_overlap(
       logic [RING_POS_W-1:0] user_base, logic [RING_POS_W-1:0] user_units,
       logic [RING_POS_W-1:0] base, logic [RING_POS_W-1:0] units);
@@ -231,29 +247,32 @@ module fme_window_walker
         (ring_distance(base, user_base) < units);
   endfunction
 
-  // Step 0 starts inside the user's rows only when newer pictures or the user itself have
-  // wrapped the ring, and the user is then waited on to its last row.
-  function automatic logic need_last(
+  // Units of the user up to the last one the step overwrites. The step starts inside the
+  // user's rows once newer pictures have reached them, and otherwise overwrites the user's
+  // first rows.
+  function automatic logic [RING_POS_W-1:0] overlap_top(
       logic [RING_POS_W-1:0] user_base, logic [RING_POS_W-1:0] user_units,
-      logic [RING_POS_W-1:0] base);
-    return ring_distance(user_base, base) < user_units;
+      logic [RING_POS_W-1:0] base, logic [RING_POS_W-1:0] units);
+    logic [RING_POS_W:0] top;
+    if (ring_distance(user_base, base) < user_units) begin
+      top = (RING_POS_W + 1)'(ring_distance(user_base, base)) + (RING_POS_W + 1)'(units);
+    end else begin
+      top = (RING_POS_W + 1)'(units - ring_distance(base, user_base));
+    end
+    return (top > (RING_POS_W + 1)'(user_units)) ? user_units : RING_POS_W'(top);
   endfunction
 
-  // Otherwise step 0 overwrites the user's first rows, and the last CTU row that reads
-  // them is found from the rows the search reaches below a CTU row's top.
-  function automatic logic [1:0] need_row(logic [RING_POS_W-1:0] user_base,
-                                          logic [RING_POS_W-1:0] base,
-                                          logic [RING_POS_W-1:0] units);
-    logic [RING_POS_W-1:0] covered;
+  // the last CTU row that reads a user's units below top
+  function automatic logic [2:0] need_row(logic [RING_POS_W-1:0] top);
     logic [RING_POS_W+5:0] rows;
-    covered = units - ring_distance(base, user_base);
-    rows = (RING_POS_W + 6)'(covered) * (RING_POS_W + 6)'(UNIT_ROWS) +
+    rows = (RING_POS_W + 6)'(top) * (RING_POS_W + 6)'(UNIT_ROWS) +
         (RING_POS_W + 6)'(NEED_REACH - 1);
-    return 2'(rows / (RING_POS_W + 6)'(NEED_CTU_ROWS));
+    return 3'(rows / (RING_POS_W + 6)'(NEED_CTU_ROWS));
   endfunction
 
-  if (NEED_ROW_MAX > 3) begin : g_need_check
-    $error("step 0 reaches CTU row %0d of a user, beyond the two-bit row", NEED_ROW_MAX);
+  if (NEED_ROW_MAX > 7 || OWN_LAG < 1) begin : g_need_check
+    $error("a step reaches CTU row %0d of a user, or its own rows %0d before", NEED_ROW_MAX,
+           OWN_LAG);
   end
 
   // first CTU of the row that needs the overwritten rows last, at most the user's last row
@@ -261,7 +280,8 @@ module fme_window_walker
     for (int user = 0; user < RING_USERS; user++) begin
       user_need_rows_start[user] =
           (user_need_row_q[user][0] ? CTU_COUNT_W'(user_cols_q[user]) : '0) +
-          (user_need_row_q[user][1] ? CTU_COUNT_W'(user_cols_q[user]) << 1 : '0);
+          (user_need_row_q[user][1] ? CTU_COUNT_W'(user_cols_q[user]) << 1 : '0) +
+          (user_need_row_q[user][2] ? CTU_COUNT_W'(user_cols_q[user]) << 2 : '0);
     end
   end
 
@@ -313,6 +333,8 @@ module fme_window_walker
       walk_step_inc_q <= '0;
       walk_step_index_q <= '0;
       walk_gate_base_q <= '0;
+      walk_own_wait_q <= 1'b0;
+      walk_own_need_q <= 1'b0;
       walk_gate_thresh_q <= '0;
       walk_gate_seq_q <= '0;
       walk_gate_free_q <= '0;
@@ -329,6 +351,7 @@ module fme_window_walker
       walk_base_q <= '0;
       user_mark_q <= '0;
       user_need_last_q <= '0;
+      user_need_top_q <= '0;
       user_need_row_q <= '0;
       user_need_start_q <= '0;
       done_pos_q <= '0;
@@ -375,6 +398,7 @@ module fme_window_walker
           walk_step_inc_q <= axi_addr_t'(walk_cfg.ctu_cols) << (COL_SHIFT + 1);
           walk_step_index_q <= '0;
           walk_gate_base_q <= '0;
+          walk_own_wait_q <= (OWN_LAG == 0);
           if (walk_cfg.ref_use[REF_INDEX] && !walk_behind) begin
             walk_state_q <= WALK_START;
           end else begin
@@ -389,12 +413,27 @@ module fme_window_walker
         WALK_START: begin
           walk_step_addr_q <= walk_pic_addr_q;
           walk_free_q <= RING_POS_W'(walk_free_sum % (UNIT_W + 1)'(RING_UNITS));
+          walk_state_q <= WALK_MARK;
+        end
+
+        // A user as tall as the ring has wrapped over itself and is waited on to its last row.
+        WALK_MARK: begin
+          walk_own_need_q <= walk_own_wait_q && (walk_step_stop > UNIT_W'(RING_UNITS));
           for (int user = 0; user < RING_USERS; user++) begin
             user_mark_q[user] <= ring_overlap(
-                user_base_q[user], user_units_q[user], walk_base_q, walk_first_units
+                user_base_q[user], user_units_q[user], walk_step_pos_q, walk_step_units
             );
-            user_need_last_q[user] <= need_last(user_base_q[user], user_units_q[user], walk_base_q);
-            user_need_row_q[user] <= need_row(user_base_q[user], walk_base_q, walk_first_units);
+            user_need_last_q[user] <= (user_units_q[user] == RING_POS_W'(RING_UNITS));
+            user_need_top_q[user] <= overlap_top(
+                user_base_q[user], user_units_q[user], walk_step_pos_q, walk_step_units
+            );
+          end
+          walk_state_q <= WALK_ROW;
+        end
+
+        WALK_ROW: begin
+          for (int user = 0; user < RING_USERS; user++) begin
+            user_need_row_q[user] <= need_row(user_need_top_q[user]);
           end
           walk_state_q <= WALK_NEED;
         end
@@ -416,19 +455,15 @@ module fme_window_walker
           walk_row_index_q <= walk_step_index_q;
           walk_words_q <= (walk_words_left > ROW_WORDS_W'(CTU_WORDS)) ? 3'(CTU_WORDS) :
               walk_words_left[2:0];
-          if (walk_first_step_q) begin
-            for (int user = 0; user < RING_USERS; user++) begin
-              walk_gate_free_q[user] <= !user_mark_q[user] || !user_active_q[user] ||
-                  (walk_col_q >= user_cols_q[user]);
-              walk_gate_seq_q[user] <= user_seq_q[user];
-              walk_gate_thresh_q[user] <= user_need_start_q[user] + user_reach_col[user];
-            end
-          end else begin
-            walk_gate_free_q <= '1;
-            walk_gate_free_q[0] <= 1'b0;
-            walk_gate_seq_q[0] <= walk_seq_q;
-            walk_gate_thresh_q[0] <= walk_gate_base_q + walk_reach_col;
+          for (int user = 0; user < RING_USERS; user++) begin
+            walk_gate_free_q[user] <= !user_mark_q[user] || !user_active_q[user] ||
+                (walk_col_q >= user_cols_q[user]);
+            walk_gate_seq_q[user] <= user_seq_q[user];
+            walk_gate_thresh_q[user] <= user_need_start_q[user] + user_reach_col[user];
           end
+          walk_gate_free_q[RING_USERS] <= !walk_own_need_q;
+          walk_gate_seq_q[RING_USERS] <= walk_seq_q;
+          walk_gate_thresh_q[RING_USERS] <= walk_gate_base_q + walk_reach_col;
           if (walk_step_first_q >= walk_unit_limit_q) begin
             walk_state_q <= WALK_NEXT;
           end else begin
@@ -503,9 +538,12 @@ module fme_window_walker
               walk_step_index_q <= walk_step_index_q + (CTU_COUNT_W'(walk_cols_q) << 1);
             end else begin
               walk_step_index_q <= walk_step_index_q + CTU_COUNT_W'(walk_cols_q);
-              walk_gate_base_q  <= walk_gate_base_q + CTU_COUNT_W'(walk_cols_q);
             end
-            walk_state_q <= WALK_ITEM;
+            if (walk_own_wait_q) begin
+              walk_gate_base_q <= walk_gate_base_q + CTU_COUNT_W'(walk_cols_q);
+            end
+            walk_own_wait_q <= (CTU_COUNT_W'(walk_step_q) + 1'b1 >= CTU_COUNT_W'(OWN_LAG));
+            walk_state_q <= WALK_MARK;
           end else begin
             done_pos_q <= '{valid: 1'b1, seq: walk_seq_q, step: '1, col: '1};
             walk_seq_q <= walk_seq_next;
