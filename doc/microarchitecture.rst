@@ -523,7 +523,7 @@ Window cache
 the motion search from memory, and serves the search's row and column
 requests from them. A request is refused only when a fill word or tile has
 waited too long for its banks. Each reference has a full-resolution ring of
-200 rows and a decimated ring of 48 rows (three tile rows). A co-located
+272 rows and a decimated ring of 64 rows (four tile rows). A co-located
 field reader keeps the vectors of the next CTUs.
 
 The unit is split along its floorplan. Each reference's banks sit in a ring
@@ -557,7 +557,7 @@ module                           role
 ``fme_window_dec_read``          clamp and group select of column reads, then
                                  reference select, row pick and edge repeat
 ``fme_window_ring`` x 2          bank command registers, eight full-resolution and
-                                 twelve decimated banks of one reference, bank output
+                                 sixteen decimated banks of one reference, bank output
                                  registers, word rotation
 ===============================  ====================================================
 
@@ -638,9 +638,9 @@ first unit goes to the ring position that follows the last unit of the
 previous picture that used the ring, and the picture then fills the ring in
 order from there, wrapping at its end. Heights are multiples of 8, so every
 base on the full-resolution ring is a whole number of 8-row groups, which the
-walker checker asserts. A picture of one CTU row therefore lands beside the
-one before it, and up to three such pictures share a ring without waiting on
-each other. The position is the picture's ring base, kept per
+walker checker asserts. A picture therefore lands beside the one before it,
+and four pictures of one CTU row, or two of two rows, share a ring without
+waiting on each other. The position is the picture's ring base, kept per
 queue entry and ring (in 8-row units on the full-resolution ring and in
 tiles on the decimated one) for the read pipelines (see Read pipelines). The
 walker keeps the next free position, which it moves by the picture's whole
@@ -652,30 +652,47 @@ abandoned while it is walked keeps its move of the position but never enters
 the history.
 
 Before its first burst an item passes a gate that keeps it from overwriting
-ring rows that are still needed. For step ``s > 0`` the gate opens when the
-head has passed the CTU of row ``s - 1`` at the item's column plus the reach
-(three columns full, two decimated), clipped to the last column. The head is
-then in the walker's own picture, so every earlier user of the ring has been
-left. Step 0 can overwrite rows of earlier pictures. Each walker keeps the
-last three pictures that used its ring before the picture it walks, with
-their sequence number, ring base, height in units, first CTU of the last
-row, CTU columns and an active flag, which is cleared in the cycle the head
-leaves the picture. Three are enough because only three pictures can be
-queued ahead of the walker's own. When it loads a picture the walker marks
-the entries whose rows the picture's step 0 overlaps, counting only the
-units that step 0 fills within the picture's height. The picture itself
-enters the history only once the walker has finished it. An item of step 0
-at column ``c`` opens only when every marked entry allows it: the entry is
-no longer active, ``c`` is past its last column, or the head is in that
-picture past the CTU of its last row at ``c`` plus the reach, clipped to its
-last column. An earlier picture reads nothing in a column it does not have,
-because it replaces such samples by its edge. The walker checker asserts
-that no burst of step 0 writes a unit inside the rows of an active entry
-that still needs it, from the entry's base and height alone, without the
-marks. A picture whose head has already moved past it is
-abandoned, and the walker goes on with the head's picture. A decimated item
-whose source is the predecessor's own output also waits until the
-predecessor has acknowledged that CTU or has ended.
+ring rows that are still needed. Each walker keeps the last three pictures
+that used its ring before the picture it walks, with their sequence number,
+ring base, height in units, first CTU of the last row, CTU columns and an
+active flag, which is cleared in the cycle the head leaves the picture.
+Three are enough because only three pictures can be queued ahead of the
+walker's own. The picture itself enters the history only once the walker has
+finished it.
+
+At the start of every step the walker marks the entries whose rows the step
+overlaps, counting only the units the step fills within the picture's
+height, and finds the need row of each, the last CTU row of that picture
+that reads a unit the step overwrites. CTU row ``t`` searches
+full-resolution rows from ``64 t - 67`` down (the vertical range and the
+refinement's three rows) and tile rows ``t - 1`` to ``t + 1``. When the
+overwritten units of an entry lie below its unit ``k``, the need row is
+``(4 k + 66) / 64`` on the full-resolution ring and ``k`` on the decimated
+ring, rounded down and at most the entry's last row. An entry as tall as the
+ring has wrapped over itself, so its need row is its last row. The need row
+takes two cycles and its first CTU a third, so the gate compares registers
+alone. An item at column ``c`` opens only when every marked entry allows it:
+the entry is no longer active, ``c`` is past its last column, or the head is
+in that picture past the CTU of its need row at ``c`` plus the reach (three
+columns full, two decimated), clipped to its last column. An earlier picture
+reads nothing in a column it does not have, because it replaces such samples
+by its edge.
+
+A step also overwrites its own picture's rows one ring earlier, which on
+both rings are read last by the row two above the step (``OWN_LAG``). From
+step 2 on an item therefore also waits until the head is in its own picture
+past the CTU of row ``s - 2`` at ``c`` plus the reach, clipped to the last
+column. With these ring sizes two pictures of two CTU rows sit side by side,
+and the step 0 of a picture after one of three rows overwrites only rows 0
+to 51 of it, which its row 1 reads last. The walker checker asserts that no
+burst writes a unit of an active entry or of its own picture before the head
+has passed the last CTU row that reads it, found per unit from the entry's
+base, height and columns alone, without the marks.
+
+A picture whose head has already moved past it is abandoned, and the walker
+goes on with the head's picture. A decimated item whose source is the
+predecessor's own output also waits until the predecessor has acknowledged
+that CTU or has ended.
 
 Each walker holds credits for its landing buffer (64 beats full resolution,
 two tiles decimated) and raises a burst only when it can pay for all of its
@@ -753,7 +770,7 @@ the drain and the read alike and does not change this bound. The refinement
 leaves an idle cycle after every run of 22 rows and never meets the hold, and
 the top-level testbench fails a run in which the motion search is held.
 
-A decimated read takes seven of the twelve banks, so a reader that keeps one
+A decimated read takes seven of the sixteen banks, so a reader that keeps one
 row can stop every group of a tile. Each tile buffer therefore counts the
 cycles in a row in which a ready tile writes no group. On the 271st such
 cycle (``DEC_DRAIN_WAIT``) it raises its hold, and ``win_me_dec_req_ready``
@@ -826,7 +843,7 @@ up, and the banks whose words lie in the row are found for each clamp of
 ``x``, while the request is compared with the picture, and the compares then
 pick among them. The lookup adds the picture's ring base to ``y`` in units of
 8 rows (full resolution) or tiles (decimated), and the table of ring rows
-takes the sum modulo the ring. Since the ring of 200 rows is a multiple of 4
+takes the sum modulo the ring. Since the ring of 272 rows is a multiple of 4
 rows, a base shifts no word to another bank, and only addresses change. The
 picture's last row and column, with their row base and banks, are
 registered from the head, one cycle behind it. The ring bases of the head's
@@ -851,7 +868,7 @@ the ring's ready bit is high, or that the passed CTU could read within three
 cycles of its done. Every later stage takes its
 own copy of the fields it needs.
 
-Each bank of the full-resolution ring spans three macros in depth at the
+Each bank of the full-resolution ring spans four macros in depth at the
 large build. The RAM wrapper registers every macro's output beside it
 (``OUTPUT_REG``) and selects the macro of the read a cycle later, so no
 macro output drives more than a flop. The ring unit's register of cycle 5
@@ -879,17 +896,18 @@ Sizes of the small build, where they differ, are in parentheses.
 =============================  ===============================  =================  =================================
 storage                        kind                             size               contents
 =============================  ===============================  =================  =================================
-``u_ring[r].g_full[b].u_ram``  ``fme_ram_sp`` x 8 a reference   6000 (3000) x 160  full-resolution ring
+``u_ring[r].g_full[b].u_ram``  ``fme_ram_sp`` x 8 a reference   8160 (4080) x 160  full-resolution ring
 ``u_write_buffer``             ``fme_ram_1r1w`` a reference     64 x 177           beats waiting for a bank
-``u_ring[r].g_dec[b].u_ram``   ``fme_ram_sp`` x 12 a reference  240 (120) x 160    decimated ring
+``u_ring[r].g_dec[b].u_ram``   ``fme_ram_sp`` x 16 a reference  240 (120) x 160    decimated ring
 ``tile_q``                     flops                            2 x 2 x 2560       decimated tiles waiting for banks
 ``entry_data_q``               flops                            2 x 2560           co-located vectors
 ``colmv_out_q``                flops                            2560               co-located field outputs
-``u_desc_fifo`` x 2            ``fme_fifo`` (flops)             8 x 21             bursts in flight
+``u_desc_fifo`` x 2            ``fme_fifo`` (flops)             8 x 22             bursts in flight
 walker tags                    flops                            4 x 4 x 17         landed positions
-walker ring users              flops                            4 x 3 x 35         earlier pictures on each ring
-ring bases                     flops                            4 x 2 x 7          bases of the queued pictures
-bank command registers         flops                            2 x 2 x 20 banks   one command a bank in the control
+walker ring users              flops                            4 x 3 x 37         earlier pictures on each ring
+walker step needs              flops                            4 x 3 x 24         need row of each ring user
+ring bases                     flops                            4 x 2 x 8          bases of the queued pictures
+bank command registers         flops                            2 x 2 x 24 banks   one command a bank in the control
                                                                                    and one in the ring unit
 read pipeline registers        flops                            cycles 5 to 8      words, span, row and column
 =============================  ===============================  =================  =================================
@@ -1614,15 +1632,15 @@ storage                        wrapper           large            small         
 per-QP tables (``u_table``)    ``fme_ram_sp``    8 x 128 x 48     4 x 128 x 48     49,152      24,576
 source buffer, motion copy     ``fme_ram_1r1w``  3 x 64 x 640     3 x 64 x 640     122,880     122,880
 source buffer, analysis copy   ``fme_ram_1r1w``  3 x 64 x 640     3 x 64 x 640     122,880     122,880
-full-resolution rings          ``fme_ram_sp``    16 x 6000 x 160  16 x 3000 x 160  15,360,000  7,680,000
+full-resolution rings          ``fme_ram_sp``    16 x 8160 x 160  16 x 4080 x 160  20,889,600  10,444,800
 full-resolution write buffers  ``fme_ram_1r1w``  2 x 64 x 177     2 x 64 x 177     22,656      22,656
-decimated rings                ``fme_ram_sp``    24 x 240 x 160   24 x 120 x 160   921,600     460,800
+decimated rings                ``fme_ram_sp``    32 x 240 x 160   32 x 120 x 160   1,228,800   614,400
 direction block histograms     ``fme_ram_1r1w``  1 x 8 x 627      1 x 8 x 627      5,016       5,016
 motion vector line             ``fme_ram_sp``    1 x 60 x 320     1 x 30 x 320     19,200      9,600
 refinement partial sums        ``fme_ram_1r1w``  1 x 49 x 214     1 x 49 x 214     10,486      10,486
 classifier result store        ``fme_ram_1r1w``  2 x 128 x 215    2 x 128 x 215    55,040      55,040
 decision analysis words        ``fme_ram_1r1w``  1 x 170 x 26     1 x 170 x 26     4,420       4,420
-total                                                                              16,693,330  8,518,354
+total                                                                              22,530,130  11,436,754
 =============================  ================  ===============  ===============  ==========  ==========
 
 RAM macros
@@ -1644,12 +1662,11 @@ together. Every ``fakeram7`` cell but ``fakeram7_64x256`` costs about 0.042 um2
 a bit, and the register-file cells 0.034 to 0.056, so the choice weighs the bits that a tile wastes against the halo, power straps and
 routing that every further macro brings. Small cells win where their depth
 or width fits the array well, and tall cells win for deep arrays. A
-full-resolution ring bank of the large build (6,000 x 160) takes 15
-``fakeram7_2048x39`` tiles in place of 120 ``fakeram7_256x32``. Its cell area
-grows by 22%, because 35 of each 195 bits are padding, while its floor shrinks
-by 9%. In the small build the bank (3,000 x 160) keeps ``fakeram7_256x32``,
-because two rows of the 2,048-word cell would leave over a quarter of its
-words empty.
+full-resolution ring bank of the large build (8,160 x 160) takes 20
+``fakeram7_2048x39`` tiles in place of 160 ``fakeram7_256x32``. Its cell area
+grows by 21%, because 35 of each 195 bits are padding, while its floor shrinks
+by 9%. The bank of the small build (4,080 x 160) takes 10 of the same tiles in
+place of 80 ``fakeram7_256x32``, with the same gain in floor.
 The row of a read is registered with the read and selects the tile output in
 the next cycle. Width beyond the array is written as zero and never read, and
 row selects past the last row read zero.
@@ -1679,13 +1696,13 @@ array                          cell, large               tiles   macros  cell, s
 =============================  ========================  ======  ======  ========================  ======  ======
 per-QP tables                  ``fakeram7_128x64``       1 x 1   8       ``fakeram7_128x64``       1 x 1   4
 source buffer, both copies     ``fakeregfile_64x64``     1 x 10  60      ``fakeregfile_64x64``     1 x 10  60
-full-resolution rings          ``fakeram7_2048x39``      3 x 5   240     ``fakeram7_256x32``       12 x 5  960
+full-resolution rings          ``fakeram7_2048x39``      4 x 5   320     ``fakeram7_2048x39``      2 x 5   160
 full-resolution write buffers  ``fakeregfile_64x64``     1 x 3   6       ``fakeregfile_64x64``     1 x 3   6
-decimated rings                ``fakeram7_256x32``       1 x 5   120     ``fakeram7_128x64``       1 x 3   72
+decimated rings                ``fakeram7_256x32``       1 x 5   160     ``fakeram7_128x64``       1 x 3   96
 direction block histograms     ``fakeregfile_32x46``     1 x 14  14      ``fakeregfile_32x46``     1 x 14  14
 motion vector line             ``fakeram7_64x25``        1 x 13  13      ``fakeram7_64x25``        1 x 13  13
 refinement partial sums        ``fakeregfile_64x64``     1 x 4   4       ``fakeregfile_64x64``     1 x 4   4
 classifier result store        ``fakeregfile_64x64``     2 x 4   16      ``fakeregfile_64x64``     2 x 4   16
 decision analysis words        ``fakeregfile_64x64``     3 x 1   3       ``fakeregfile_64x64``     3 x 1   3
-total                                                            484                                       1,152
+total                                                            604                                       376
 =============================  ========================  ======  ======  ========================  ======  ======

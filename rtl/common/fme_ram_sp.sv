@@ -43,8 +43,8 @@ module fme_ram_sp #(
 
   // macro of least floor with its halo, then of fewest tiles
   // The halo that placement keeps round every macro is counted, so a deep array takes a
-  // few tall macros rather than many small ones. A ring bank of 6,000 x 160 bits takes 15
-  // fakeram7_2048x39 in place of 120 fakeram7_256x32, for 22% more cell area but 9% less
+  // few tall macros rather than many small ones. A ring bank of 8,160 x 160 bits takes 20
+  // fakeram7_2048x39 in place of 160 fakeram7_256x32, for 21% more cell area but 9% less
   // floor.
   function automatic int macro_pick(input int depth, input int width);
     int     best;
