@@ -111,7 +111,7 @@ PERF_ARGS_window_alternating  = +sustained_after=1 $(PERF_HELD)
 $(foreach clip,$(TRUTH_CLIPS),$(eval PERF_ARGS_$(clip) = $$(PERF_TRUTH)))
 
 # failing measurements kept in, each also a known issue in the README
-PERF_KNOWN ?= perf-large-perf_contexts_rows2 perf-large-perf_contexts_rows3
+PERF_KNOWN ?=
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its
 # reference, the same case without the retune, with the memory and notify port held to fixed

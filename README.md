@@ -114,9 +114,9 @@ every ready held high.
 | --- | --- | --- | --- | --- |
 | sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,984 | 7,763 | at most 2,500 / 10,000 | `make -C dv perf` |
 | worst interval between notify beats of that run | 7,458 | 9,064 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,483 | 8,996 | at most 2,500 / 10,000 | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,406 | 8,933 | at most 2,500 / 10,000 | `make -C dv perf` |
 | the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128), AR, AW, W and notify ready in 75% of cycles | 2,305 | | at most 2,500 | `make -C dv perf` |
-| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,956 / 2,877, both missed | | at most 2,500 | `make -C dv perf` |
+| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,284 / 2,373 | | at most 2,500 | `make -C dv perf` |
 | sustained cycles per CTU, 512x320 pan | 1,929 | 6,574 | at most 2,500 / 10,000 | `make test` |
 | sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,127 | | at most 2,500 | `make test` |
 | sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,764 | 9,308 | stated, not held | `make test` |
@@ -378,10 +378,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   3840x2160 and 1920x1080 contexts alternating and a unit check of the landed
   position during a continuous step-0 stream. The case runs in a reduced form
   (`window_alternating`, large build, in `make test`): a 3840x208 and a
-  768x264 context, taller than the ring, with a one-row context beside them,
-  because the full sizes run far past three minutes. Its pictures take turns
-  in the window's queue by the dispatch rules, not by the case, so the wide
-  picture follows the narrow one and precedes the next narrow one once each.
+  768x280 context, the second taller than the ring, with a one-row context
+  beside them, because the full sizes run far past three minutes. Its
+  pictures take turns in the window's queue by the dispatch rules, not by the
+  case, so the wide picture follows the narrow one and precedes the next
+  narrow one once each.
   The unit check was not added. The step-0 clip is also covered by
   `window_step0_narrow` and `window_step0_wide`, and the landed position per
   item by `wide_sustained`.
@@ -410,32 +411,19 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   its size, so the 2,048-word macros of the large build's rings are timed no
   slower than the 256-word ones.
 - The wrappers choose the macro of least floor, counting the placement halo,
-  which puts the large build's full-resolution rings on 240 fakeram7_2048x39
-  in place of 1,920 fakeram7_256x32. Their cell area grows by 22% (144,000
-  um2, about the whole growth of the large build's area), since 35 of each
-  195 bits are padding. The small build's rings keep 960 fakeram7_256x32.
+  which puts the full-resolution rings on fakeram7_2048x39 (320 at the large
+  build in place of 2,560 fakeram7_256x32, 160 at the small build in place of
+  1,280). Their cell area grows by 21%, since 35 of each 195 bits are
+  padding.
   The register-file wrapper never takes fakeregfile_128x64, whose pins the
   router cannot reach, so the classifier's result store takes 16
   fakeregfile_64x64 in place of 8 larger cells, and the source fetch holds
   each buffer entry in a RAM of its own behind 480 flops that collect a row.
-- With every context of the large build on pictures of two or three CTU
-  rows (`perf_contexts_rows2`: 64x128 and 128x128, `perf_contexts_rows3`:
-  64x192 and 128x192, two references at range 128x64, AR, AW, W and notify
-  ready in 75% of cycles), the large build sustains 2,956 and 2,877 cycles
-  per CTU against the 2,500 that the interface specification holds for
-  every context at once (`make -C dv perf`, known failures there). Each ring
-  places a picture after the rows of the picture before, but the first fill
-  step of a picture of two CTU rows takes 32 of the full-resolution ring's 50
-  units and two of the decimated ring's three tiles, so the next picture's
-  first step overlaps it, and that picture's last CTU row reads every one of
-  its rows. The first CTU of every picture then waits for windows that are
-  fetched only once the picture before has finished. Pictures of one CTU row
-  share a ring three at a time (`perf_contexts_narrow`, 2,305). A trial in a
-  copy of the design, not kept, measured 2,195 to 2,406 on pictures of 64x64
-  to 128x256 with rings of 256 full-resolution rows and four tiles (320 in
-  place of 240 fakeram7_2048x39 at the large build), a release of each ring
-  by the motion search once a CTU's coarse search or refinement of that
-  reference ends, and a landing credit of 256 beats.
+- The window rings hold 272 full-resolution rows and four tile rows, which
+  takes 320 fakeram7_2048x39 and 160 fakeram7_256x32 at the large build by
+  the wrappers' rule. The synthesis and layout figures of this README (the
+  RAM macros row of Measured results and the window unit's layout) were
+  measured with rings of 200 rows and three tiles and have not been rerun.
 - The share of textured blocks at the true displacement stays below 98% on
   the 26 cases of `make test`'s case list in the table of Measured results,
   whose counted blocks all move inside the search range, and on the one-row
