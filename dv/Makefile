@@ -120,8 +120,7 @@ TRUTH_ALL = $(TRUTH_CLIPS) $(TRUTH_EDGE_large) $(TRUTH_EDGE_small)
 $(foreach clip,$(TRUTH_ALL),$(eval PERF_ARGS_$(clip) = $$(PERF_TRUTH)))
 
 # failing measurements kept in, each also a known issue in the README
-PERF_KNOWN ?= perf-large-perf_contexts_rows2 perf-large-perf_contexts_rows3 \
-              perf-large-truth_edge_512x192_46_n54_seed2 perf-small-truth_edge_384x128_26_n42_seed1 \
+PERF_KNOWN ?= perf-large-truth_edge_512x192_46_n54_seed2 perf-small-truth_edge_384x128_26_n42_seed1 \
               perf-small-truth_edge_384x128_26_n42_seed2 perf-small-truth_edge_384x128_46_n54_seed2
 
 # Reconfiguration cost and requests that meet in one cycle. Each retune case runs after its

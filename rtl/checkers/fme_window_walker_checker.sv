@@ -5,7 +5,7 @@ module fme_window_walker_checker
 #(
     parameter int TAG_DEPTH  = 4,
     parameter int RING_USERS = 3,
-    parameter int RING_UNITS = 50,
+    parameter int RING_UNITS = FULL_RING_UNITS,
     parameter int GATE_REACH = 3
 ) (
     input logic                                  clk,
@@ -13,17 +13,18 @@ module fme_window_walker_checker
     input logic                                  decimated,
     input logic      [         RING_USERS-1:0]   user_active,
     input seq_t      [         RING_USERS-1:0]   user_seq,
-    input logic      [         RING_USERS-1:0][5:0] user_base,
-    input logic      [         RING_USERS-1:0][5:0] user_units,
+    input logic      [         RING_USERS-1:0][RING_POS_W-1:0] user_base,
+    input logic      [         RING_USERS-1:0][RING_POS_W-1:0] user_units,
     input logic      [         RING_USERS-1:0][CTU_COUNT_W-1:0] user_row_start,
     input logic      [         RING_USERS-1:0][CTU_COORD_W-1:0] user_cols,
     input logic                                  walk_raise,
-    input logic                                  walk_first_step,
-    input logic      [                    5:0]   walk_pos,
+    input logic      [         RING_POS_W-1:0]   walk_pos,
+    input logic      [                    9:0]   walk_unit,
     input logic      [        CTU_COORD_W-1:0]   walk_col,
+    input logic      [        CTU_COORD_W-1:0]   walk_cols,
     input logic      [        CTU_COUNT_W-1:0]   head_idx,
     input logic                                  walk_place,
-    input logic      [                    5:0]   walk_base,
+    input logic      [         RING_POS_W-1:0]   walk_base,
     input logic                                  walk_req_valid,
     input logic      [                    2:0]   walk_burst_words,
     input logic      [        CTU_COORD_W-1:0]   walk_burst_col,
@@ -83,33 +84,69 @@ module fme_window_walker_checker
   assert property (walk_place |-> int'(walk_base) < RING_UNITS && (decimated || !walk_base[0]))
   else $error("window walker: picture placed at ring unit %0d", walk_base);
 
-  // Every burst of step 0 writes a unit that no active user still needs. The unit lies in a
-  // user's rows when its distance from the user's base is below the user's height, and
-  // the user then needs it until the head has passed the column's reach in its last row.
-  logic step0_safe;
+  // Every burst writes a unit that no active user and not the walker's own picture still
+  // needs. The unit lies in a user's rows when its distance from the user's base is below
+  // the user's height, and it holds the own picture's unit one ring before. CTU row t
+  // searches rows from its top less the vertical range and the refinement's reach (tile
+  // rows from t - 1 on the decimated ring), so a picture needs the unit until the head has
+  // passed the column's reach in the last row that reaches it. A user as tall as the ring
+  // has wrapped, and its units are needed up to its last row.
+  localparam int FULL_NEED_REACH = RANGE_Y_MAX + REFINE_RADIUS;
+  localparam int DEC_NEED_REACH = RANGE_Y_MAX / DEC_FACTOR;
+
+  function automatic int need_row(logic dec, int distance, int last_row, int units);
+    int row;
+    if (dec) begin
+      row = (DEC_TILE * distance + DEC_TILE - 1 + DEC_NEED_REACH) / DEC_TILE;
+    end else begin
+      row = (4 * distance + 3 + FULL_NEED_REACH) / CTU_SIZE;
+    end
+    if (units >= RING_UNITS || row > last_row) begin
+      row = last_row;
+    end
+    return row;
+  endfunction
+
+  logic step_safe;
 
   always_comb begin
-    step0_safe = 1'b1;
+    int own_reach;
+    int own_need;
+    step_safe = 1'b1;
     for (int user = 0; user < RING_USERS; user++) begin
       int distance;
       int reach;
+      int last_row;
+      int need;
       distance = (int'(walk_pos) - int'(user_base[user]) + RING_UNITS) % RING_UNITS;
       reach = int'(walk_col) + GATE_REACH;
       if (reach > int'(user_cols[user]) - 1) begin
         reach = int'(user_cols[user]) - 1;
       end
+      last_row = (user_cols[user] == '0) ? 0 : int'(user_row_start[user]) / int'(user_cols[user]);
+      need = need_row(decimated, distance, last_row, int'(user_units[user]));
       if (user_active[user] && distance < int'(user_units[user]) &&
           int'(walk_col) < int'(user_cols[user]) &&
-          !(head_seq == user_seq[user] && int'(head_idx) > int'(user_row_start[user]) + reach)) begin
-        step0_safe = 1'b0;
+          !(head_seq == user_seq[user] &&
+            int'(head_idx) > need * int'(user_cols[user]) + reach)) begin
+        step_safe = 1'b0;
       end
+    end
+    own_reach = int'(walk_col) + GATE_REACH;
+    if (own_reach > int'(walk_cols) - 1) begin
+      own_reach = int'(walk_cols) - 1;
+    end
+    own_need = need_row(decimated, int'(walk_unit) - RING_UNITS, 1 << 20, 0);
+    if (int'(walk_unit) >= RING_UNITS &&
+        !(head_seq == walk_seq && int'(head_idx) > own_need * int'(walk_cols) + own_reach)) begin
+      step_safe = 1'b0;
     end
   end
 
-  walker_step0_unit_free_a :
-  assert property (walk_raise && walk_first_step |-> step0_safe)
-  else $error("window walker: step 0 burst at ring unit %0d, column %0d, still needed", walk_pos,
-              walk_col);
+  walker_step_unit_free_a :
+  assert property (walk_raise |-> step_safe)
+  else $error("window walker: burst of unit %0d at ring unit %0d, column %0d, still needed",
+              walk_unit, walk_pos, walk_col);
 
   // luma words of the burst's column that lie inside the picture, at most one CTU wide
   int column_words;
@@ -188,9 +225,10 @@ bind fme_window_walker fme_window_walker_checker #(
     .user_row_start  (user_row_start_q),
     .user_cols       (user_cols_q),
     .walk_raise      (walk_raise),
-    .walk_first_step (walk_first_step_q),
     .walk_pos        (walk_pos_q),
+    .walk_unit       (walk_unit_q),
     .walk_col        (walk_col_q),
+    .walk_cols       (walk_cols_q),
     .head_idx        (head_idx),
     .walk_place      (walk_place),
     .walk_base       (walk_base_q),
