@@ -26,7 +26,10 @@ CASES             ?= quick_testsrc pan_testsrc edge_partial no_refs malformed_sk
                      write_error_dependency write_first_read_error write_first_abort read_error_second_last \
                      abort_all_started window_step0_narrow window_zero_limit window_seq_wrap \
                      window_ring_share window_ring_cut coarse_partial_noise coarse_activity_gate \
-                     coarse_tiny_ctus read_error_first_ctu
+                     coarse_tiny_ctus read_error_first_ctu window_rows3_mixed window_tall_short \
+                     window_rows23_range
+# cases that use more contexts than the small build has, left out there
+LARGE_CASES       ?= window_rows23_range
 FULL_CASES        ?= $(filter-out $(PERF_CASE) $(LONG_CASES) $(PERF_MEASURED) $(TIMING_ALL),$(ALL_CASES))
 EVENT_CASES       ?= quick_testsrc
 IRQ_CASE          ?= quick_testsrc
@@ -242,7 +245,9 @@ $(addprefix verilate-,$(sort $(BUILDS) $(PERF_BUILDS))):
 	@cd $(ROOT) && $(call verilate_step,$(patsubst verilate-%,%,$@))
 
 # a case on a build, "<build>-<case>"
-CASE_STEPS = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(CASES)))
+CASES_OF_small = $(filter-out $(LARGE_CASES),$(CASES))
+CASES_OF_large = $(CASES)
+CASE_STEPS = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(CASES_OF_$(build))))
 
 sims: $(CASE_STEPS) small-$(IRQ_CASE)-irq large-$(IRQ_CASE)-irq $(addsuffix -$(STALL_CASE)-stall,large small) \
       large-$(RESET_CASE)-reset large-$(RESET_ERROR_CASE)-reset large-$(ERROR_DATA_CASE)-error-data \
