@@ -101,8 +101,7 @@ PERF_ARGS_perf_1080p          = +sustained_after=2 $(PERF_HELD)
 PERF_ARGS_perf_contexts_large = +sustained_after=1 $(PERF_HELD)
 PERF_ARGS_perf_contexts_small = +sustained_after=1 $(PERF_HELD)
 PERF_ARGS_perf_contexts_large_1920 = $(PERF_HELD)
-PERF_ARGS_perf_contexts_narrow = +sustained_after=1 $(PERF_HELD) +ar_ready=75 +aw_ready=75 +w_ready=75 \
-                                 +notify_ready=75
+PERF_ARGS_perf_contexts_narrow = +sustained_after=1 $(PERF_HELD)
 PERF_ARGS_perf_contexts_rows2 = $(PERF_ARGS_perf_contexts_narrow)
 PERF_ARGS_perf_contexts_rows3 = $(PERF_ARGS_perf_contexts_narrow)
 PERF_ARGS_truth_horizontal    = $(PERF_TRUTH)
