@@ -115,8 +115,8 @@ every ready held high.
 | sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,984 | 7,763 | at most 2,500 / 10,000 | `make -C dv perf` |
 | worst interval between notify beats of that run | 7,458 | 9,064 | | `make -C dv perf` |
 | sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,483 | 8,996 | at most 2,500 / 10,000 | `make -C dv perf` |
-| the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128), AR, AW, W and notify ready in 75% of cycles | 2,305 | | at most 2,500 | `make -C dv perf` |
-| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,956 / 2,877, both missed | | at most 2,500 | `make -C dv perf` |
+| the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128) | 2,305 | | at most 2,500 | `make -C dv perf` |
+| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,953 / 2,878, both missed | | at most 2,500 | `make -C dv perf` |
 | sustained cycles per CTU, 512x320 pan | 1,929 | 6,574 | at most 2,500 / 10,000 | `make test` |
 | sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,127 | | at most 2,500 | `make test` |
 | sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,764 | 9,308 | stated, not held | `make test` |
@@ -177,6 +177,8 @@ and the reference model give the same figures (`make test`).
 | `window_ring_share` | 64x128, 64x192, 128x200, 128x256, 192x64 | 3,130 of 3,294 | 95.02% |
 | `pan_testsrc` | 320x192 | 581 of 611 | 95.09% |
 | `malformed_skip` | 192x128 | 316 of 332 | 95.18% |
+| `window_rows23_range` (large build) | 64x128, 64x192, 64x320, 128x64, 128x128, 128x192, 192x128, 192x192 | 1,113 of 1,169 | 95.21% |
+| `window_rows3_mixed` | 64x128, 64x192, 128x128, 128x192 | 541 of 565 | 95.75% |
 | `coarse_activity_gate` | 168x120 | 405 of 419 | 96.66% |
 | `write_error_dependency` | 128x128, 192x128 | 297 of 305 | 97.38% |
 | `multi_context` | 128x128, 192x128, 256x64 | 559 of 573 | 97.56% |
@@ -420,11 +422,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   each buffer entry in a RAM of its own behind 480 flops that collect a row.
 - With every context of the large build on pictures of two or three CTU
   rows (`perf_contexts_rows2`: 64x128 and 128x128, `perf_contexts_rows3`:
-  64x192 and 128x192, two references at range 128x64, AR, AW, W and notify
-  ready in 75% of cycles), the large build sustains 2,956 and 2,877 cycles
-  per CTU against the 2,500 that the interface specification holds for
-  every context at once (`make -C dv perf`, known failures there). Each ring
-  places a picture after the rows of the picture before, but the first fill
+  64x192 and 128x192, two references at range 128x64), the large build
+  sustains 2,953 and 2,878 cycles per CTU against the 2,500 that the
+  interface specification holds for every context at once
+  (`make -C dv perf`, known failures there). Each ring places a picture
+  after the rows of the picture before, but the first fill
   step of a picture of two CTU rows takes 32 of the full-resolution ring's 50
   units and two of the decimated ring's three tiles, so the next picture's
   first step overlaps it, and that picture's last CTU row reads every one of
@@ -437,11 +439,11 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   by the motion search once a CTU's coarse search or refinement of that
   reference ends, and a landing credit of 256 beats.
 - The share of textured blocks at the true displacement stays below 98% on
-  the 26 cases of `make test`'s case list in the table of Measured results,
+  the 28 cases of `make test`'s case list in the table of Measured results,
   whose counted blocks all move inside the search range, and on the one-row
   pan `wide_pan` (3840x64, (-110,+30), range 128x64) at 62.29% (large build,
-  `make test`). The 26 are pictures of at most 320x192 of the test
-  pattern, Mandelbrot, colour bars and noise. None of them fails its step,
+  `make test`). The 28 are pictures of at most 320 samples a side of the
+  test pattern, Mandelbrot, colour bars and noise. None of them fails its step,
   because only the measurement clips of dv/Makefile hold the share. The
   noise cases `coarse_partial_noise` and `coarse_activity_gate` have every
   CTU against a picture edge, and `diagonal_ties` draws stripes along the
