@@ -128,6 +128,14 @@ search two, one or no references in turn
 the ring taking turns on both references'
 rings, with one-row pictures of a third
 context placed among them
+pictures of three CTU rows, 64 to 192 wide,      window_rows3_mixed,         none
+before pictures of two and three rows of         window_rows23_range
+other contexts, with upward vectors near the     (large)
+range limit on both references
+a picture taller than the ring before pictures   window_tall_short,          none
+of one and two rows, and fill steps that         window_rows23_range
+overwrite rows of their own picture one ring     (large)
+earlier
 sustained rate at 3840 wide with two references  wide_sustained (large)      none
 last CTU row of 56 rows                          edge_partial, tall_1080     ``cov_last_row_56``
 no reference searched                            no_refs, first pictures     ``cov_refs_zero``
