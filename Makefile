@@ -272,7 +272,7 @@ PNR_FLOW_fme_mode_decision ?= CORE_UTILIZATION=38 MACRO_PLACE_HALO="5 5" IO_PLAC
 # The window cache is laid out as the two units that fme_window connects, its control
 # and its ring unit, because the whole cache spread 366 macros over a 1.4 mm die. Both
 # take the large build's sizes, and the one ring unit stands for the two copies.
-# Macros make up 97% of the ring unit's area (120 fakeram7_2048x39 and 60
+# Macros make up 97% of the ring unit's area (160 fakeram7_2048x39 and 80
 # fakeram7_256x32), so its core is sized for 40% and its macros take the decision
 # unit's 5 um halo, which leaves the macro placer room and every macro a routing
 # channel for its pins.

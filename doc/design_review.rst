@@ -980,3 +980,137 @@ Coarse search rule
      - low
      - Updated with the change.
      - This document set.
+
+Ring sharing and the coarse alternate
+-------------------------------------
+
+Two later changes were reviewed from the requirements and the plan alone: the
+window rings of 272 rows and four tiles with the fill gate that waits on an
+earlier picture only until its last CTU row that reads the overwritten rows,
+and the coarse alternate that fills missing refinement predictors. The RTL,
+the testbench and the model were not opened by the review. Rows 61 and 62
+were then checked against the RTL, which already behaves as the fix column
+says, so their severity is that of the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 61
+     - The coarse best is the lesser of the two running bests, and its order
+       (``partial_less_q``) follows three compares: the trees' keys against
+       each other, and each tree's key against the other kind's running
+       best. A restart clears only ``best_valid_q`` and leaves the old keys
+       in ``best_q``, because the first eligible lane of a kind is taken
+       whatever its key. None of the compares, and no rule for keeping the
+       held order, takes the valid bits into account. Failing case: a
+       1920x1080 picture, range 128x64. CTU (1, 1) has eligible partial
+       candidates and its last search ends with a partial best of low score.
+       At CTU (1, 2) every candidate is whole (``x0 / 4 = 32``,
+       ``y0 / 4 = 16``). Its first column takes a whole lane and compares
+       it with the stale partial key, which is lower, so
+       ``partial_less_q`` is set and the coarse best of CTU (1, 2) is the
+       vector of CTU (1, 1). The alternate valid bit is 0, so nothing shows
+       the error, and the refinement runs around the wrong P0. The same
+       happens when a search's first column has no eligible lane and the
+       order held from the last search is kept. As worded,
+       ``coarse_best_least_a`` can be met by the same stale key. A kind
+       without a valid best must compare as the greater (or the restart
+       must load the all-ones key), in the order and in the checker.
+     - none, text only
+     - None needed in the RTL. A kind whose running best holds no candidate
+       of the current search is never chosen, because the pick of the coarse
+       best tests each kind's valid bit, and the first take of a kind in a
+       search sets the order from its key and the other kind's running best,
+       so the order is used only when both keys belong to the search. The
+       microarchitecture now says so.
+     - The motion unit testbench compares the coarse best and the alternate
+       of every search with its own model, and every top-level case compares
+       the records. Interior CTUs whose candidates are all whole follow CTUs
+       with partial bests in ``wide_sustained`` and the 1920-wide and
+       3840-wide cases of ``make -C dv perf``.
+   * - 62
+     - The need rows and their first CTUs of every step are found at the
+       start of that step, over three cycles, and the gate compares only
+       these registers. The plan does not say that the step's first item
+       stays closed until its own step's values are in them. Failing case:
+       two 64x192 pictures A and B. B's step 0 overwrites A's units 0 to 12
+       (need row 1), and B's step 1 overwrites A's units 13 to 27 (need
+       row 2, A's last row). Step 0 opens once the head has passed A's
+       CTU (1, 0). If B's step 1 item at column 0 is tested in its first
+       cycle against step 0's need row still in the registers, it opens at
+       once while A's CTU (2, 0) still reads rows 61 to 111 of them, and
+       that CTU's refinement reads B's rows. Since every step now has marks, each
+       step start has this window, not only a picture load.
+     - none, text only
+     - None needed in the RTL. At every step start the walker passes through
+       its mark, row and need states before the step's first item reaches
+       the gate, so the gate always compares the step's own values. The
+       microarchitecture now says so.
+     - The walker checker, which asserts for every burst, from the entries'
+       bases, heights and columns alone, that no active entry and not the
+       walker's own picture still needs the unit. The top-level cases
+       ``window_rows3_mixed``, ``window_tall_short`` and
+       ``window_rows23_range``.
+   * - 63
+     - Fill order says that an entry as tall as the ring has wrapped over
+       itself and takes its last row as the need row. At equal height it
+       has not wrapped. On the decimated ring a 64x256 picture fills exactly
+       the four tiles. The next picture's step 0 overwrites its tiles 0 and
+       1, which row 2 reads last, but the rule makes it wait for row 3. With
+       one-column pictures the next picture's coarse search therefore waits
+       for two tile bursts after the last CTU of every such picture, about
+       230 cycles at 200 cycles of latency. Pictures taller than the ring
+       keep their first rows until their own later steps reach them, so the
+       rule also waits longer than needed there (64x320 at 80 units: the
+       next step 0 overwrites rows 48 to 179, read last by row 3, not 4).
+       No result is wrong. The cost for pictures of four or more CTU rows
+       at every context at once is not in the plan.
+     - low (rate only)
+     - None. The rule costs rate only on pictures of four or more CTU rows,
+       which the throughput cases do not include, and treating every entry
+       of the ring's height as wrapped keeps one rule for both rings.
+     - Not measured. Listed in the README's known issues.
+   * - 64
+     - The plan gives ``tile rows t - 1 to t + 1`` as the decimated rows
+       that CTU row ``t`` reads, for the need rows and for the fill
+       checker. The coarse search fetches 23 rows a column from
+       ``dy_base``, also in the last of the nine passes, where
+       ``dy_base = 16``, so its columns cover decimated rows
+       ``16 t + 16`` to ``16 t + 38``, seven rows of tile row ``t + 2``.
+       With four tiles that slot is the one that the picture's own step
+       ``t + 1`` now fills while the head is in row ``t`` (``OWN_LAG`` of
+       2), which the three-tile ring never allowed. Only lanes past the last
+       ``dy`` use these rows and they are dropped, so no result is wrong,
+       and the hold counter is reset by the tile's groups 2 and 3. A fill
+       checker that takes the rows a CTU actually reads, rather than the
+       plan's three tile rows, fails on every picture of three or more CTU
+       rows. The plan should state the read rows and which set the checker
+       uses.
+     - low
+     - None in the RTL, because only dropped lanes read those rows. The fill
+       checker and the need rows take the three tile rows that the kept
+       lanes read, and the microarchitecture says that the last pass also
+       fetches seven rows of tile row ``t + 2`` for lanes that are dropped.
+     - The window fill checker, bound in every top-level case.
+   * - 65
+     - The README gives 2,284 and 2,373 cycles per CTU on two and three CTU
+       rows, and 2,406 for all contexts at once, as figures of the design,
+       but they were taken on the ring change alone, before the motion
+       change joined it. The motion change can add a distinct predictor on
+       the first CTU of a picture and on top-row CTUs without a field,
+       where ``(0, 0)`` used to repeat P0 or P2, at 196 engine cycles a
+       reference (4 bands of 49 offsets). On 64x192 pictures with both
+       references that is up to 131 cycles per CTU against a measured
+       margin of 127. The worst case of the motion search stays 2,406,
+       since three predictors were already possible, so whether the target
+       still holds depends on the clips and was not measured on the merged
+       design.
+     - low
+     - Measured again on the merged design.
+     - ``make -C dv perf``, whose figures the README gives.

@@ -665,12 +665,16 @@ overlaps, counting only the units the step fills within the picture's
 height, and finds the need row of each, the last CTU row of that picture
 that reads a unit the step overwrites. CTU row ``t`` searches
 full-resolution rows from ``64 t - 67`` down (the vertical range and the
-refinement's three rows) and tile rows ``t - 1`` to ``t + 1``. When the
+refinement's three rows) and tile rows ``t - 1`` to ``t + 1``. The last
+coarse pass also fetches seven rows of tile row ``t + 2``, but only for lanes
+past the range, whose results are dropped, so these rows are not counted and
+the fill checker does not count them either. When the
 overwritten units of an entry lie below its unit ``k``, the need row is
 ``(4 k + 66) / 64`` on the full-resolution ring and ``k`` on the decimated
 ring, rounded down and at most the entry's last row. An entry as tall as the
 ring has wrapped over itself, so its need row is its last row. The need row
-takes two cycles and its first CTU a third, so the gate compares registers
+takes two cycles and its first CTU a third, and the step's first item
+reaches the gate only after them, so the gate compares registers
 alone. An item at column ``c`` opens only when every marked entry allows it:
 the entry is no longer active, ``c`` is past its last column, or the head is
 in that picture past the CTU of its need row at ``c`` plus the reach (three
@@ -1202,7 +1206,11 @@ their own search. The order of the two bests (``partial_less_q``) is not found
 by comparing them after the takes, which would lengthen the compare path.
 Three compares run beside the takes instead: the two trees' keys against each
 other, and each tree's key against the other kind's running best. The takes
-select one of them, or keep the held order when neither kind takes.
+select one of them, or keep the held order when neither kind takes. A kind
+whose running best holds no candidate of the current search is never picked,
+because the pick tests each kind's valid bit, and the first take of a kind
+in a search sets the order against the other kind's running best, so a held
+order always compares two keys of the same search when both are valid.
 
 ==================================  ======  =========================================
 output                              bits    meaning, valid with ``coarse_ctl_done``

@@ -112,16 +112,16 @@ every ready held high.
 
 | figure | large build | small build | target | measured by |
 | --- | --- | --- | --- | --- |
-| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,984 | 7,763 | at most 2,500 / 10,000 | `make -C dv perf` |
-| worst interval between notify beats of that run | 7,458 | 9,064 | | `make -C dv perf` |
-| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,406 | 8,933 | at most 2,500 / 10,000 | `make -C dv perf` |
-| the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128), AR, AW, W and notify ready in 75% of cycles | 2,305 | | at most 2,500 | `make -C dv perf` |
-| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,284 / 2,373 | | at most 2,500 | `make -C dv perf` |
-| sustained cycles per CTU, 512x320 pan | 1,929 | 6,574 | at most 2,500 / 10,000 | `make test` |
-| sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,127 | | at most 2,500 | `make test` |
-| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,764 | 9,308 | stated, not held | `make test` |
+| sustained cycles per CTU, full width (3840x320, 1920x320), two references, full range | 1,986 | 7,765 | at most 2,500 / 10,000 | `make -C dv perf` |
+| worst interval between notify beats of that run | 7,655 | 9,072 | | `make -C dv perf` |
+| sustained cycles per CTU, all contexts at once (8 / 4), two references, range 128x64, pictures of one and of several CTU rows | 2,412 | 8,967 | at most 2,500 / 10,000 | `make -C dv perf` |
+| the same, eight contexts on pictures of one to three CTUs (128x64, 64x64, 192x64, 64x128) | 2,354 | | at most 2,500 | `make -C dv perf` |
+| the same, pictures of two CTU rows (64x128, 128x128) / three CTU rows (64x192, 128x192) | 2,340 / 2,416 | | at most 2,500 | `make -C dv perf` |
+| sustained cycles per CTU, 512x320 pan | 1,934 | 6,594 | at most 2,500 / 10,000 | `make test` |
+| sustained cycles per CTU, one context at 3840x192, two references, range 128x64 | 2,144 | | at most 2,500 | `make test` |
+| sustained cycles per CTU, narrowest picture (64x640), two references, full range | 2,513 | 9,046 | stated, not held | `make test` |
 | motion search engine cycles per CTU, full range, two references | 2,406 | 9,054 | 2,406 / 9,094 | `make -C dv/unit/motion test` |
-| bytes read and written per CTU, full width | 25,976 and 1,091 | 25,213 and 1,107 | | `make -C dv perf` |
+| bytes read and written per CTU, full width | 25,976 and 1,091 | 25,159 and 1,107 | | `make -C dv perf` |
 | memory traffic at 122,400 CTUs per second, full width | 3.31 GB/s | | of 10.24 GB/s | `make -C dv perf` |
 | staged reconfiguration, idle cycles of its own context (range, thresholds and tables / resolution and references) | 0 / 0 | 0 / 0 | at most 64 | `make -C dv timing` |
 | staged reconfiguration, added wait of the other contexts | 0 | 0 | none | `make -C dv timing` |
@@ -130,13 +130,14 @@ every ready held high.
 | the same, 3840x320 pan (+120,-60) | 100% | | at least 98% | `make -C dv perf` |
 | the same, 1920x256 test pattern pan (-100,+48) | 98.25% | | at least 98% | `make -C dv perf` |
 | the same, 22 noise and smooth clips off the 4-sample grid or near the range limits (256x128 at (30,2), (-61,-7), (13,45), (-120,-52) and (125,-61), two stills each, and 512x256 at (30,2)) | all 22 at 98% or more, the lowest 99.35% | the same | at least 98% each | `make -C dv perf` |
-| cells, area, flops | 1,151,885 cells, 1,039,241 um2, 263,691 flops | 886,222 cells, 509,441 um2, 217,215 flops | | `make synth` |
-| RAM macros, macro bits | 484 (240 fakeram7_2048x39, 120 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 20,623,808 bits | 1,152 (960 fakeram7_256x32, 76 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 8,892,864 bits | | `make synth` |
-| worst setup slack at the slow corner, layout estimated | +15.9 ps | +1.9 ps | at least 0 at 3,125 ps | `make synth` |
-| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +265.5 ps (motion search) | +240.6 ps (motion search) | at least 0 at 3,125 ps in every unit | `make synth` |
-| line and branch coverage of rtl/ | 98.3% of lines, 98.9% of branches | | at least 90% | `make coverage` |
-| `make test` time on 8 cores, in `.ci/run` beside the other steps | 1,007 s | | | `.ci/run` |
-| `.ci/run` time on 8 cores, clean clone, empty HOME | 1,019 s | | at most 30 minutes | `.ci/run` |
+| the same, 12 noise clips whose true windows cross the top or left picture edge off the 4-sample grid (512x192 at the large build and 384x128 at the small build, at (26,-42), (46,-54) and (-87,-10), two stills each) | 5 of 6 at 98% or more, missed at (46,-54) on the second still, 94.12% (928 of 986 blocks) | 3 of 6 at 98% or more, missed at (26,-42) on both stills, 96.36% (424 of 440), and at (46,-54) on the second still, 88.89% (336 of 378) | at least 98% each | `make -C dv perf` |
+| cells, area, flops | 1,177,639 cells, 1,324,902 um2, 269,615 flops | 812,780 cells, 712,686 um2, 194,806 flops | | `make synth` |
+| RAM macros, macro bits | 604 (320 fakeram7_2048x39, 160 fakeram7_256x32, 8 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 27,341,248 bits | 376 (160 fakeram7_2048x39, 100 fakeram7_128x64, 13 fakeram7_64x25, 89 fakeregfile_64x64, 14 fakeregfile_32x46), 14,004,672 bits | | `make synth` |
+| worst setup slack at the slow corner, layout estimated | +1.7 ps | +17.0 ps | at least 0 at 3,125 ps | `make synth` |
+| worst setup slack at the slow corner of any unit, netlist with buffer trees built, no wires | +252.0 ps (motion search) | +270.7 ps (motion search) | at least 0 at 3,125 ps in every unit | `make synth` |
+| line and branch coverage of rtl/ | 98.3% of lines, 98.9% of branches, on the RTL before the present rings and coarse alternate | | at least 90% | `make coverage` |
+| `make test` time on 8 cores, in `.ci/run` beside the other steps, on the RTL before the present rings and coarse alternate | 1,007 s | | | `.ci/run` |
+| `.ci/run` time on 8 cores, clean clone, empty HOME, on the RTL before the present rings and coarse alternate | 1,019 s | | at most 30 minutes | `.ci/run` |
 
 The rows of `make -C dv perf` and `make test` were measured together by one
 `make -C dv perf` run on the present RTL, the reconfiguration and
@@ -174,12 +175,14 @@ and the reference model give the same figures (`make test`).
 | `read_error_second_last`, `write_error_last`, `write_error_middle`, `write_first_read_error` | 192x128 | 144 of 154 | 93.51% |
 | `read_error_first_ctu` | 192x128 | 152 of 162 | 93.83% |
 | `abort_all_started`, `write_first_abort` | 192x128 | 146 of 154 | 94.81% |
-| `window_ring_share` | 64x128, 64x192, 128x200, 128x256, 192x64 | 3,130 of 3,294 | 95.02% |
+| `window_rows3_mixed` | 64x128, 64x192, 128x128, 128x192 | 541 of 565 | 95.75% |
+| `window_ring_share` | 64x128, 64x192, 128x200, 128x256, 192x64 | 3,190 of 3,294 | 96.84% |
 | `pan_testsrc` | 320x192 | 581 of 611 | 95.09% |
 | `malformed_skip` | 192x128 | 316 of 332 | 95.18% |
 | `coarse_activity_gate` | 168x120 | 405 of 419 | 96.66% |
 | `write_error_dependency` | 128x128, 192x128 | 297 of 305 | 97.38% |
 | `multi_context` | 128x128, 192x128, 256x64 | 559 of 573 | 97.56% |
+| `window_rows23_range` (large build) | 64x128 to 192x192, 64x320 | 1,145 of 1,169 | 97.95% |
 
 Units laid out by `make pnr`, each alone with its own pins as ports, at the
 slow (WC) and fast (BC) corners of ASAP7. The layout SDC gives every port
@@ -227,13 +230,13 @@ reset synchronizer are laid out in no block.
 | fme_mode_decision (classifier and decision unit) | 87,122 | 17,926 | 14,740 um2 | 1,060.9 / 78.0 ps | 1,849.7 / 32.5 ps | 1,820.3 / 2,140.5 ps | 120.6 / 50.8 ps | 33.6 ps | 0 | proved |
 | fme_job, 4 contexts, up to 1920x1080 | 114,585 | 22,176 | 15,997 um2 | 1,269.1 / 89.0 ps | 1,878.4 / 34.0 ps | 1,386.6 / 1,940.0 ps | 118.2 / 49.5 ps | 39.1 ps | 0 | proved |
 | fme_source_fetch | 133,497 | 31,033 | 28,839 um2 | 910.8 / 82.5 ps | 1,368.6 / 23.5 ps | 1,894.8 / 2,154.5 ps | 92.8 / 41.1 ps | 32.5 ps | 0 | proved |
-| fme_window_control, up to 3840x2160 | 174,864 | 45,420 | 23,242 um2 | 1,123.2 / 95.0 ps | 1,866.2 / 29.8 ps | 1,519.5 / 1,996.7 ps | 117.2 / 44.9 ps | 38.4 ps | 0 | proved |
-| fme_window_ring, one of 2, up to 3840 wide | 271,425 | 15,058 | 441,853 um2 | 620.0 / 26.3 ps | 1,439.4 / 3.4 ps | 620.0 / 1,439.4 ps | 45.3 / 32.0 ps | 15.1 ps | 0 | proved |
-| fme_motion, whole, 4 engines, up to 3840 wide | 852,890 | 165,463 | 104,787 um2 | 305.6 / 75.8 ps | 1,499.8 / 22.1 ps | 954.6 / 1,727.5 ps | 208.3 / 96.9 ps | 30.1 ps | 0 | proved |
+| fme_window_control, up to 3840x2160 | 179,813 | 47,028 | 23,742 um2 | 1,089.2 / 73.2 ps | 1,793.7 / 24.5 ps | 1,432.1 / 1,954.6 ps | 96.8 / 39.7 ps | 29.8 ps | 0 | proved |
+| fme_window_ring, one of 2, up to 3840 wide | 349,561 | 17,272 | 588,804 um2 | 824.1 / 12.7 ps | 1,551.7 / 0.9 ps | 824.1 / 1,551.7 ps | 106.9 / 54.7 ps | 11.6 ps | 0 | proved |
+| fme_motion, whole, 4 engines, up to 3840 wide | 853,101 | 172,116 | 104,387 um2 | 313.6 / 35.7 ps | 1,567.0 / 16.2 ps | 1,447.0 / 1,949.8 ps | 137.0 / 52.9 ps | 16.2 ps | 0 | proved |
 | fme_spatial | 15,630 | 3,036 | 1,907 um2 | 868.2 / 100.0 ps | 1,572.4 / 35.7 ps | 2,152.6 / 2,289.6 ps | 121.4 / 53.0 ps | 40.0 ps | 0 | proved |
 | fme_direction | 126,838 | 27,495 | 17,281 um2 | 598.2 / 88.7 ps | 1,378.9 / 31.9 ps | 2,156.9 / 2,285.0 ps | 105.3 / 44.2 ps | 39.2 ps | 0 | proved |
 | fme_motion_sad_engine, one of 4 | 59,540 | 16,848 | 6,816 um2 | 1,371.4 / 90.8 ps | 2,077.7 / 35.0 ps | 2,233.2 / 2,324.7 ps | 118.9 / 47.9 ps | 35.0 ps | 0 | proved |
-| fme_motion_coarse, 4 engines | 109,894 | 22,140 | 12,476 um2 | 306.3 / 76.6 ps | 1,450.8 / 28.4 ps | 1,998.0 / 2,220.7 ps | 102.8 / 42.4 ps | 28.4 ps | 0 | proved |
+| fme_motion_coarse, 4 engines | 109,865 | 21,279 | 12,534 um2 | 319.2 / 88.3 ps | 1,447.0 / 29.5 ps | 2,077.3 / 2,247.8 ps | 108.2 / 42.9 ps | 37.6 ps | 0 | proved |
 | fme_motion_refine, 4 engines | 502,450 | 114,892 | 59,669 um2 | 815.5 / 42.4 ps | 1,751.7 / 26.4 ps | 1,598.2 / 2,032.7 ps | 88.9 / 37.5 ps | 28.0 ps | 0 | proved |
 | fme_motion_partition | 113,923 | 23,597 | 14,537 um2 | 846.5 / 82.0 ps | 1,477.9 / 28.7 ps | 1,741.8 / 2,100.4 ps | 101.7 / 40.7 ps | 32.7 ps | 0 | proved |
 | fme_motion_mv_line, up to 3840 wide | 12,176 | 3,722 | 2,351 um2 | 1,853.4 / 49.1 ps | 2,131.8 / 19.3 ps | 2,271.9 / 2,339.9 ps | 93.5 / 42.1 ps | 20.2 ps | 0 | proved |
@@ -241,7 +244,7 @@ reset synchronizer are laid out in no block.
 Every net of these units is routed, and every proof ran with no unknown value
 taken as any value, with the RAM macros compared at their pins. Hold buffers
 are the cells of the flow's hold repairs in the final netlist, and cells
-include the tap cells, which are 198,996 of the ring unit's on its 1 mm die.
+include the tap cells, which are 250,695 of the ring unit's on its 1.2 mm die.
 The hold slacks include removal. Every unit was laid out under the present
 SDC on the present RTL. Against the runs before, when every input was assumed
 to hold 60 ps longer, hold buffers grew most where registers load straight
@@ -250,11 +253,11 @@ manager). The clock trees measure, from the earliest to the latest register
 at WC, 65 to 74 ps in the register file, 82 to 99 ps in the AXI manager, 121
 to 136 ps in the record writer, 194 to 272 ps in the analysis unit, 189 to
 232 ps in the classifier and decision unit, 223 to 254 ps in the job unit,
-312 to 348 ps in the source fetch, 217 to 297 ps in the window cache's
-control, 674 to 794 ps in its ring unit, 443 to 544 ps in the motion search,
-234 to 280 ps in the coarse search and 351 to 418 ps in the refinement.
-After routing the reference register sits from 17 ps before to 29 ps past
-the middle of the WC tree and within 14 ps of it at BC.
+312 to 348 ps in the source fetch, 196 to 280 ps in the window cache's
+control, 730 to 864 ps in its ring unit, 481 to 562 ps in the motion search,
+229 to 273 ps in the coarse search and 351 to 418 ps in the refinement.
+After routing the reference register sits within 28 ps of the middle of the
+WC tree and within 14 ps of it at BC.
 
 The analysis unit, the classifier and decision unit, the window control and
 ring unit, the motion search and the refinement are past the 40,000-cell
@@ -274,7 +277,7 @@ placer filled the M5 tracks of one edge. The coarse search, the refinement,
 the window control and the motion search place their pins on the same four
 layers, in cores sized for 20%, 40%, 40% and 40%. The ring unit and the
 window control take the 5 um halo in cores sized for 40%, because the ring
-unit's 120 fakeram7_2048x39 and 60 fakeram7_256x32 make up 97% of its area.
+unit's 160 fakeram7_2048x39 and 80 fakeram7_256x32 make up 97% of its area.
 The source fetch takes a 6 by 3 um halo in a core sized for 30%. The motion
 search is laid out with a second hold repair (`HOLD_BUFFER_PERCENT`). The
 refinement, laid out alone, does not need it, because the flow's repair after
@@ -302,7 +305,7 @@ source fetch holds each buffer entry in a RAM of its own on
 fakeregfile_64x64.
 
 `make gate` ran `quick_testsrc` on the large build's synthesized netlist
-of the present RTL (1,151,885 cells and its 484 RAM macros, from `make
+of the present RTL (1,177,639 cells and its 604 RAM macros, from `make
 synth`) in the event simulator from unknown register values: every record
 matched the model, and every control output was known from reset on.
 
@@ -320,20 +323,22 @@ BUILD and MAX_SIZE give the contexts, engines and largest picture of the
 build.
 
 Every feature of the requirements is built, and no known issue below is a
-data corruption or a hang. Two targets are missed on loads that the tests
-include: every context of the large build at once on pictures of two or
-three CTU rows, and the true-displacement share on a one-row 3840-wide pan
-and on 26 small cases of `make test` (Known issues). The figures of the
+data corruption or a hang. One target is missed on loads that the tests
+include: the true-displacement share, on four of the twelve noise clips whose
+true windows cross the top or left picture edge, on a one-row 3840-wide pan
+and on 28 small cases of `make test` (Known issues). The figures of the
 measured results were taken by the make target named beside each, on the
-present RTL. Outside CI, `make -C dv perf` passed
-apart from its 2 listed known failures, and `make -C dv timing`, `make
-synth` and `make gate` passed, on the present RTL. `make pnr` passed, block
-by block (`make pnr-block`), on every unit of `PNR_BLOCKS` and
-`PNR_INNER_BLOCKS`, the window cache as its control and its ring unit among
-them, on the present RTL and SDC. The coarse search and the whole motion
-search were laid out again on the coarse rule, the only change of RTL since
-the other units' layouts. `.ci/run` passed on a clean clone with an empty
-HOME in 1,019 s. The known issues below stand for this release.
+present RTL. Outside CI, `make -C dv perf` passed apart from its 4 listed
+known failures, and `make -C dv timing`, `make synth` and `make gate` passed,
+on the present RTL. `make pnr` passed, block by block (`make pnr-block`), on
+every unit of `PNR_BLOCKS` and `PNR_INNER_BLOCKS`, the window cache as its
+control and its ring unit among them, on the present RTL and SDC. The window
+control, the ring unit, the whole motion search and the coarse search, the
+units whose logic changed with the present rings and the coarse alternate,
+were laid out on the present RTL, and the other units' logic is the same as
+in their layouts. `.ci/run` runs on a clean clone with an empty HOME, and its
+coverage and time figures in Measured results were taken on the RTL before
+the present rings and coarse alternate. The known issues below stand for this release.
 
 ## Known issues
 
@@ -344,13 +349,13 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   chip-level clock tree and no routed-netlist equivalence proof as a whole.
   The window cache is laid out as its control and its ring unit, so the paths
   between them, each from a register to a register, are timed only against
-  the port budget. The ring unit meets hold at BC by 3.4 ps, the thinnest
+  the port budget. The ring unit meets hold at BC by 0.9 ps, the thinnest
   margin of any unit. The register that the port delays follow is chosen
-  right after the clock tree is built, and after routing it sits up to 29 ps
-  past the middle of the WC tree (window control, and 28 ps in the analysis
-  unit).
-- Hold buffers are about a fifth of the largest units' cells (165,463 of the
-  motion search's 852,890 and 114,892 of the refinement's 502,450). Most sit
+  right after the clock tree is built, and after routing it sits up to 28 ps
+  past the middle of the WC tree (analysis unit, and 23 ps in the window
+  control).
+- Hold buffers are about a fifth of the largest units' cells (172,116 of the
+  motion search's 853,101 and 114,892 of the refinement's 502,450). Most sit
   at registers that load straight from input ports, such as the refinement's
   patch and source banks and the motion search's token register, because
   hold is repaired at BC with a 40 ps margin against a register in the
@@ -386,16 +391,15 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   The unit check was not added. The step-0 clip is also covered by
   `window_step0_narrow` and `window_step0_wide`, and the landed position per
   item by `wide_sustained`.
-- Synthesis timing is an estimate before layout, with margins of 15.9 ps
-  (large) and 1.9 ps (small), both on the coarse search's sum of each lane's
+- Synthesis timing is an estimate before layout, with margins of 1.7 ps
+  (large) and 17.0 ps (small), both on the coarse search's sum of each lane's
   counted row activities. The estimate moves by tens of picoseconds with
-  changes elsewhere in the design, and its worst path moves between units:
-  before the coarse rule the same runs gave 1.5 ps and 14.3 ps, in the
-  refinement and the job unit. The worst path of each unit is also timed on
+  changes elsewhere in the design, and its worst path moves between units.
+  The worst path of each unit is also timed on
   the synthesized netlist once the buffer trees that synthesis leaves to
-  layout are built, but without wires or a clock tree, so its margins (266 ps
-  and 241 ps) are far wider than the estimate's. Every unit that passes `make
-  pnr` meets setup at WC with at least 305 ps to spare (the motion search).
+  layout are built, but without wires or a clock tree, so its margins (252 ps
+  and 271 ps) are far wider than the estimate's. Every unit that passes `make
+  pnr` meets setup at WC with at least 313 ps to spare (the motion search).
   `make synth` fails on
   a negative slack in either. The netlist as written, whose heavy nets have
   no buffers, misses by up to 40 ns and is not what layout times.
@@ -413,49 +417,58 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
 - The wrappers choose the macro of least floor, counting the placement halo,
   which puts the full-resolution rings on fakeram7_2048x39 (320 at the large
   build in place of 2,560 fakeram7_256x32, 160 at the small build in place of
-  1,280). Their cell area grows by 21%, since 35 of each 195 bits are
+  1,280). Their cell area grows by 22%, since 35 of each 195 bits are
   padding.
   The register-file wrapper never takes fakeregfile_128x64, whose pins the
   router cannot reach, so the classifier's result store takes 16
   fakeregfile_64x64 in place of 8 larger cells, and the source fetch holds
   each buffer entry in a RAM of its own behind 480 flops that collect a row.
-- The window rings hold 272 full-resolution rows and four tile rows, which
-  takes 320 fakeram7_2048x39 and 160 fakeram7_256x32 at the large build by
-  the wrappers' rule. The synthesis and layout figures of this README (the
-  RAM macros row of Measured results and the window unit's layout) were
-  measured with rings of 200 rows and three tiles and have not been rerun.
+- A ring entry as tall as the ring is taken as wrapped over itself, so a
+  fill step that overwrites its first rows waits for its last CTU row, also
+  where an earlier row reads the overwritten rows last (Design review, row
+  63). This costs rate only, on pictures of four or more CTU rows, and was
+  not measured, because no throughput case has such pictures.
 - The share of textured blocks at the true displacement stays below 98% on
-  the 26 cases of `make test`'s case list in the table of Measured results,
-  whose counted blocks all move inside the search range, and on the one-row
-  pan `wide_pan` (3840x64, (-110,+30), range 128x64) at 62.29% (large build,
-  `make test`). The 26 are pictures of at most 320x192 of the test
-  pattern, Mandelbrot, colour bars and noise. None of them fails its step,
-  because only the measurement clips of dv/Makefile hold the share. The
-  noise cases `coarse_partial_noise` and `coarse_activity_gate` have every
-  CTU against a picture edge, and `diagonal_ties` draws stripes along the
-  diagonal, on which every displacement along the stripes gives the same
-  SAD. The reference model gives the same shares. On `wide_pan` a
-  shift of 30 rows leaves the true window of every CTU only about half its
-  rows inside the reference, and partial windows of half the tile's height
-  elsewhere win by chance. A study of the model's misses before this
-  release found there true vectors that the refinement never visited, and
-  on `pan_testsrc` only exact SAD ties of the pattern. `coarse_activity_gate`
-  draws a flat band into noise, so the gate rejects a true window whose
-  counted part is partly flat. The misses of
-  `coarse_partial_noise` and of the other cases of the table were not
-  analysed. A noise still with a 2-sample
-  shift off the 4-sample grid gave 64% in one trial of the model, not kept as
-  a case. The coarse rule of the algorithm specification (section Coarse
-  search) was the second attempt at this target, after a mean over the
-  counted samples alone, tried in a copy of the model, met 98% on some of the
-  22 truth clips and lost it on others. With the rule all 22 truth clips meet
-  98% at both builds, the lowest at 99.35% (152 of 153 blocks, `make -C dv
-  perf`), where nine missed before, down to 20.0%. The rule lowers
-  `edge_partial` from 94.2% to 87.95% and `tall_1080` from 100% to 98.88%
-  (`make test`). The second picture of `edge_partial` moves by (12,-19)
-  against a range of 32x16, outside the range. The share counts only blocks
-  whose true match lies inside the reference (Algorithm specification,
-  section True displacement), fewer than every textured block.
+  four of the twelve edge truth clips of Measured results, which are known
+  failures of `make -C dv perf`. Their true windows lie partly outside the
+  reference and two samples off the 4-sample grid in each direction, so the
+  counted part of a top-row CTU keeps only two to six decimated rows, which
+  match by little more than partial windows elsewhere match by chance. The
+  coarse alternate (Algorithm specification, section Refinement) lets the
+  refinement reach the true vector at full resolution when the best partial
+  window of the first CTU of the top row, or of a later CTU, is the true one,
+  and a top row then takes the vector from CTU to CTU through its left
+  neighbour. Where no CTU's alternate is the true window, the whole top row
+  misses, as on 384x128 at (26,-42), whose first CTU's alternate is a chance
+  window at (-7,2) on both stills. In a study of the model on 48 stills of
+  these displacements and sizes, 24 met 98% with the alternate and 2 without,
+  and the true window was the best partial window of the first CTU in half of
+  36 stills by any of three partial weights. A second rule tried in a copy of
+  the model, with the best window of each shape of partial window (rows cut,
+  columns cut, both) filling the predictors, gave the same shares and was not
+  kept. A search of the decimated plane at half-sample phase would see these
+  windows, but it takes four times the coarse search's work, and the motion
+  search meets its budget with no margin.
+- The share also stays below 98% on the 28 cases of `make test`'s case list
+  in the table of Measured results, whose counted blocks all move inside the
+  search range, and on the one-row pan `wide_pan` (3840x64, (-110,+30),
+  range 128x64) at 62.05% (large build, `make test`). The 28 are pictures of
+  at most 320x192 of the test pattern, Mandelbrot, colour bars and noise, and
+  none of them fails its step, because only the measurement clips of
+  dv/Makefile hold the share. The reference model gives the same shares.
+  `coarse_partial_noise` and `coarse_activity_gate` have every CTU against a
+  picture edge, and `coarse_activity_gate` draws a flat band into noise, so
+  the activity gate rejects a true window whose counted part is partly flat.
+  `diagonal_ties` draws stripes along the diagonal, on which every
+  displacement along the stripes gives the same SAD, and `pan_testsrc` misses
+  only on exact SAD ties of the pattern. On `wide_pan` a shift of 30 rows
+  leaves the true window of every CTU about half its rows inside the
+  reference, and partial windows of half the tile's height elsewhere win by
+  chance. The misses of the other cases were not analysed. `edge_partial`
+  (87.95%) moves by (12,-19) against a range of 32x16, outside the range,
+  and `tall_1080` gives 98.88%. The share counts only blocks whose true match
+  lies inside the reference (Algorithm specification, section True
+  displacement), fewer than every textured block.
 - The coarse gate is checked against the motion unit testbench's own model
   of the rule, which compares every coarse best, and in the top-level cases
   only through the records. A planted fault in a copy of the unit
@@ -482,8 +495,8 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   is therefore not used (Design review, row 24), which brought the share back
   to 1,346 blocks under the earlier coarse rule.
 - The 64-sample-wide picture takes more than 2,500 cycles per CTU at the
-  large build (Measured results), because the refinement waits for window
-  regions at every row start. The figure is stated, not held to the
+  large build (2,513, Measured results), because the refinement waits for
+  window regions at every row start. The figure is stated, not held to the
   full-width target.
 - Random cases draw a write error rarely (9 of the 120 cases of seeds 1 to 60
   at the two builds, none of seeds 1 to 4), so `make test` adds seed 22 at the large
@@ -582,9 +595,12 @@ Each line is a missing step, an unmet target or a weakness, with its reason.
   refinement predictors and row-start anchor were reviewed from the
   requirements and the plan alone (Design review, section Later changes).
   Rows 20 to 22 found only a stale synthesis row, a read of the vector line
-  that the RTL does not make, and a wrong sentence, all since corrected.
+  that the RTL does not make, and a wrong sentence, all since corrected. The
+  272-row rings with their fill gate and the coarse alternate were reviewed
+  the same way (section Ring sharing and the coarse alternate), and rows 61
+  to 65 were then checked against the RTL.
 - `.ci/run` took 1,019 s on a clean clone with an empty HOME and nothing else
-  running. `make test`, `make coverage`, `make mutants` and `make formal` run
+  running, on the RTL before the present rings and coarse alternate. `make test`, `make coverage`, `make mutants` and `make formal` run
   side by side (1,007 s, 855 s, 840 s and 141 s), so a machine with fewer
   cores or other load can take it past the half hour.
 - ffmpeg's `gradients` source gives different pictures on each run, so no
