@@ -234,9 +234,16 @@ for top in tb_fme_axi_manager tb_fme_source_fetch tb_fme_record_writer; do
   add_build "datapath_$top" "$top" -f dv/unit/datapath/datapath.f "dv/unit/datapath/$top.sv"
 done
 
+# cases that run at the large build alone
+large_only=$(printf 'coverage-large:\n\t@echo $(LARGE_CASES)\n' |
+  make -s --no-print-directory -C dv -f Makefile -f - coverage-large)
+
 for build_name in large small; do
   for entry in $top_runs; do
     case_name=${entry%%:*}
+    if [ "$build_name" = small ] && [[ " $large_only " == *" $case_name "* ]]; then
+      continue
+    fi
     plusargs=()
     [ "$entry" = "$case_name" ] || IFS=: read -r -a plusargs <<<"${entry#*:}"
     label=$(echo "$entry" | tr -c 'A-Za-z0-9_\n' _)
